@@ -147,8 +147,9 @@ Ports
      - The sequence number the frame carried (SND.NXT at launch).
    * - ``order_ready``
      - out
-     - 32
-     - One bit per session, see `Readiness`_.
+     - 128
+     - One bit per session and message type, bit ``s*4 + t``, see
+       `Readiness`_.
 
 .. list-table:: Strategy receive, host and exceptions
    :header-rows: 1
@@ -369,13 +370,16 @@ Order results
 Readiness
 ~~~~~~~~~
 
-``order_ready[s]`` is high when session s is ESTABLISHED or CLOSE-WAIT, its
-control and order templates are built, no CLOSE is pending, and it has
-room for its longest message type under three limits: 64 pages on the
+``order_ready[s*4 + t]`` is high when session s is ESTABLISHED or
+CLOSE-WAIT, its control and order templates are built, no CLOSE is pending,
+and a message of type t has room under three limits: 64 pages on the
 session's list, the free pages of the pool, and the peer's window
 (SND.NXT + length within SND.UNA + SND.WND). Each page holds 256 bytes and
-a segment takes ceil(len/256) pages. The bit is registered and lags the
-state behind it by one or two cycles.
+a segment takes ceil(len/256) pages. Each type is judged on its own length,
+so a short message (a cancel, say) can still be started while a longer
+type of the same session is refused. A start of type t for a session whose
+bit t is low is answered with REFUSED. The bits are registered and lag the
+state behind them by one or two cycles.
 
 ``s_start_ready`` is low in reset, while an earlier order is unresolved or
 its frame is still being sent, while a committed order's payload is still

@@ -123,6 +123,7 @@
 `define MTOE_CTL_FIN 4'd6
 `define MTOE_CTL_PROBE 4'd7
 `define MTOE_CTL_KEEPALIVE 4'd8
+`define MTOE_CTL_SYNACK 4'd9
 
 // Retransmission request kinds
 `define MTOE_RTX_W 2

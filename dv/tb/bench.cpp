@@ -327,11 +327,22 @@ void Bench::account_strobes(PendingOrder& o) {
   expected_exceptions[reg::kExcLateStrobe] += late;
 }
 
+bool Bench::ready(int s, int t) const {
+  int bit = s * model::kOrderTypes + t;
+  return (top->order_ready[bit / 32] >> (bit % 32)) & 1;
+}
+
+bool Bench::ready_all(int s) const {
+  for (int t = 0; t < model::kOrderTypes; t++)
+    if (!ready(s, t)) return false;
+  return true;
+}
+
 void Bench::on_order_start(const Strategy::Running& run) {
   PendingOrder o;
   o.run = run;
   int s = run.order.session;
-  bool ready = (top->order_ready >> s) & 1;
+  bool ready = this->ready(s, run.order.type);
   if (!ready) {
     o.refused = true;
     o.predicted.result = kRefused;

@@ -80,6 +80,9 @@ class Bench {
   void run_until(const std::function<bool()>& done, uint64_t timeout, const char* what);
   void reset(int cycles = 4);
   bool in_reset() const { return top->rst; }
+  // order_ready bit of session s and message type t, and all four types of s
+  bool ready(int s, int t) const;
+  bool ready_all(int s) const;
   std::function<void()> before_edge;
   // Called once the inputs of the cycle are applied, to look at outputs that depend on them
   std::function<void()> after_eval;

@@ -206,7 +206,7 @@ void Bench::open_session(int s, const SessionSetup& setup) {
   configure_session(s, setup);
   command(s, reg::kCmdInsert);
   command(s, reg::kCmdOpen);
-  run_until([&] { return model.sessions[s].state == kEstablished && (top->order_ready >> s & 1); },
+  run_until([&] { return model.sessions[s].state == kEstablished && ready_all(s); },
             20000, "session established and order_ready");
 }
 
@@ -243,7 +243,7 @@ void Bench::check_session(int s, const char* where) {
   uint32_t free_pages = host.read(reg::kFreePages);
   if ((int)free_pages != model.free_pages())
     fail("%s: free pages %u, model %d", where, free_pages, model.free_pages());
-  bool ready = top->order_ready >> s & 1;
+  bool ready = ready_all(s);
   if (ready != model.order_ready(s))
     fail("%s: session %d order_ready %d, model %d", where, s, ready, model.order_ready(s));
   check_idle_stream(s, where);

@@ -17,6 +17,7 @@ constexpr int kPageBytes = 256;
 constexpr int kSessionPageCap = 64;
 constexpr int kFitBeats = 11;
 constexpr int kFlopBeats = 16;
+constexpr int kOrderTypes = 4;
 
 enum State {
   kClosed = 0,

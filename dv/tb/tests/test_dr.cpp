@@ -175,7 +175,7 @@ static void dr7_close_commit(Bench& bench) {
       setup.peer.isn += 0x3000u * (uint32_t)(k + 10 + 40 * use_abort);
       bench.configure_session(0, setup);
       bench.command(0, reg::kCmdOpen);
-      bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && (bench.top->order_ready & 1); },
+      bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && bench.ready_all(0); },
                       20000, "reopen");
       run_order(bench, make_order(bench, 0, 0, 3), 100);
       bench.check_session(0, "reopened");

@@ -87,7 +87,7 @@ static void reopen(Bench& bench, uint32_t generation) {
   setup.peer.isn += 0x02000000u * generation;
   bench.configure_session(0, setup);
   bench.command(0, reg::kCmdOpen);
-  bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && (bench.top->order_ready & 1); },
+  bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && bench.ready_all(0); },
                   20000, "session reopened");
 }
 

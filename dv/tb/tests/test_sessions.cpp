@@ -19,7 +19,7 @@ static void multi_session(Bench& bench) {
   for (int s : all) bench.open_session(s, bench.default_setup(s));
   bench.settle(100);
   for (int s = 0; s < kSessions; s++)
-    if (!(bench.top->order_ready >> s & 1)) bench.fail("session %d not ready after the handshake", s);
+    if (!bench.ready_all(s)) bench.fail("session %d not ready after the handshake", s);
 
   // Orders and peer data interleaved across sessions
   int orders = 0;
@@ -77,7 +77,7 @@ static void wait_reclaim(Bench& bench, const char* what) {
 // Sends type-3 orders on a session until order_ready falls, returns how many went out
 static int fill_session(Bench& bench, int s, int limit) {
   int sent = 0;
-  while ((bench.top->order_ready >> s & 1) && sent < limit) {
+  while (bench.ready_all(s) && sent < limit) {
     const Bench::PendingOrder& o = run_order(bench, make_order(bench, s, 3, 4), 4);
     if (o.predicted.result != kSent) {
       bench.fail("session %d: order %d ended %s", s, sent, result_name(o.predicted.result));
@@ -115,7 +115,7 @@ static void page_limits(Bench& bench) {
   bench.settle(20);
   wait_reclaim(bench, "64 pages of one session");
   bench.check_session(0, "cap released by the ACK");
-  if (!(bench.top->order_ready & 1)) bench.fail("session 0 not ready after its pages were freed");
+  if (!bench.ready_all(0)) bench.fail("session 0 not ready after its pages were freed");
 
   // Pool exhaustion: sixteen sessions at their cap hold all 1,024 pages
   for (int s = 0; s < 16; s++) {
@@ -124,7 +124,7 @@ static void page_limits(Bench& bench) {
   }
   uint32_t free_pages = bench.host.read(reg::kFreePages);
   if (free_pages != 0) bench.fail("free pages %u with sixteen sessions at the cap, expected 0", free_pages);
-  if (bench.top->order_ready >> 16 & 1) bench.fail("session 16 ready with the pool empty");
+  if (bench.ready_all(16)) bench.fail("session 16 ready with the pool empty");
   bench.check_session(16, "pool empty");
   const Bench::PendingOrder& starved = run_order(bench, make_order(bench, 16, 1, 3), 10);
   if (!starved.refused) bench.fail("order with the pool empty was not refused");
@@ -132,7 +132,7 @@ static void page_limits(Bench& bench) {
   // One peer's ACK returns its pages and the starved session runs again
   uint64_t ack_at = bench.cycle;
   bench.peer.send_ack(5);
-  bench.run_until([&] { return bench.top->order_ready >> 16 & 1; }, 2000, "session 16 ready after the ACK");
+  bench.run_until([&] { return bench.ready_all(16); }, 2000, "session 16 ready after the ACK");
   printf("page_limits: order_ready of session 16 back %llu cycles after the ACK was queued\n",
          (unsigned long long)(bench.cycle - ack_at));
   const Bench::PendingOrder& resumed = run_order(bench, make_order(bench, 16, 3, 4), 20);
@@ -218,7 +218,7 @@ static void dr20_close_pinned(Bench& bench) {
       bench.model.sessions[0].delivered.clear();
       bench.strategy.good_stream[0].clear();
       bench.command(0, reg::kCmdOpen);
-      bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && (bench.top->order_ready & 1); },
+      bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && (bench.ready_all(0)); },
                       20000, "reopen");
       bench.peer.send_ack(0);
       run_order(bench, make_order(bench, 0, 3, 4), 100);

@@ -540,7 +540,7 @@ class Stress {
     edge_known[s] = false;
     connection_start[s] = b.orders.size();
     b.command(s, reg::kCmdOpen);
-    b.run_until([&] { return b.model.sessions[s].state == kEstablished && (b.top->order_ready >> s & 1); },
+    b.run_until([&] { return b.model.sessions[s].state == kEstablished && b.ready_all(s); },
                 20000, "session reopened");
     b.peer.send_ack(s);
     b.settle(50);

@@ -80,7 +80,7 @@ static void timers_misc(Bench& bench) {
   bench.run_until([&] { return bench.mac_rx.idle(); }, 200, "window-closing ACK");
   uint64_t closed_at = bench.cycle;
   bench.run(20);
-  if (bench.top->order_ready & 1) bench.fail("order_ready high with the peer's window closed");
+  if (bench.ready_all(0)) bench.fail("order_ready high with the peer's window closed");
   if (bench.model.order_ready(0)) bench.fail("model: session ready with a zero window");
   const Bench::PendingOrder& refused = run_order(bench, make_order(bench, 0, 1, 3), 10);
   if (!refused.refused) bench.fail("order started into a closed window was not refused");
@@ -97,10 +97,10 @@ static void timers_misc(Bench& bench) {
     previous = at;
   }
   printf(" cycles\n");
-  if (bench.top->order_ready & 1) bench.fail("order_ready rose while the window stayed closed");
+  if (bench.ready_all(0)) bench.fail("order_ready rose while the window stayed closed");
   p0.cfg.window = saved_window;
   bench.peer.send_ack(0);
-  bench.run_until([&] { return bench.top->order_ready & 1; }, 500, "order_ready after the window opened");
+  bench.run_until([&] { return bench.ready_all(0); }, 500, "order_ready after the window opened");
   const Bench::PendingOrder& after = run_order(bench, make_order(bench, 0, 2, 3), 100);
   if (after.predicted.result != kSent) bench.fail("order after the window opened ended %s", result_name(after.predicted.result));
   bench.check_session(0, "window reopened");
