@@ -428,7 +428,12 @@ Only active open is supported. OPEN loads the host's ISN, builds the SYN
 slot and sends a SYN with MSS, window scale and timestamp options. A
 SYN-ACK that acknowledges ISN + 1 moves the session to ESTABLISHED,
 records the peer's ISN, MSS, scale and TSval, and starts the build of the
-control and order slots with the options the peer agreed to. CLOSE waits
+control and order slots with the options the peer agreed to. A SYN without
+ACK in SYN-SENT is a simultaneous open: the session moves to SYN-RECEIVED,
+the connection manager rebuilds the SYN slot with the agreed options, and
+the arbiter sends a SYN-ACK from it once the rebuild is done. The peer's
+ACK of our SYN, or its own SYN-ACK, then establishes the session the same
+way. CLOSE waits
 until no order is in flight, then sends FIN. The engine implements
 FIN-WAIT-1, FIN-WAIT-2, CLOSING, TIME-WAIT, CLOSE-WAIT and LAST-ACK, and
 TIME-WAIT lasts a host-set 2 MSL. ABORT sends the RST described above,

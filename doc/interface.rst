@@ -420,6 +420,66 @@ uses timestamps is accepted. TS.Recent is updated from a segment whose
 TSval is not older than TS.Recent and whose SEQ is at or before RCV.NXT
 (RFC 7323 section 4.3).
 
+Handshake and closing rules
+---------------------------
+
+These rules add to RFC 9293 section 3.10.7 as the engine applies it, for
+the cases where the RFC leaves a choice or where the engine differs from a
+plain reading.
+
+A SYN without ACK received in SYN-SENT starts a simultaneous open. The
+session moves to SYN-RECEIVED with RCV.NXT = SEG.SEQ + 1, takes the peer's
+MSS, window scale and TSval as for a SYN-ACK, sets SND.WND from the SYN's
+window (never scaled) and restarts the RTO. The engine then rebuilds the
+SYN slot with only the options agreed with the peer and sends a SYN-ACK
+from it: SEQ = ISS, ACK = RCV.NXT, flags SYN and ACK, TSecr = TS.Recent
+when timestamps are agreed, window scale only when both sides sent it, and
+MSS. While the session is in SYN-RECEIVED:
+
+* an RTO expiry sends the SYN-ACK again and backs the RTO off;
+* any segment that would be answered with an ACK (PAWS, outside the
+  window, ACK beyond SND.NXT) is answered with the SYN-ACK instead, for
+  example a retransmission of the peer's SYN;
+* an acceptable ACK that acknowledges our SYN (SEG.ACK = ISS + 1) moves
+  the session to ESTABLISHED and sets SND.WND, SND.WL1 and SND.WL2 from it;
+* the peer's own SYN-ACK (SEG.SEQ + 1 = RCV.NXT, no data, no FIN) is taken
+  as that ACK. Its window is not scaled, and an ACK is sent for it;
+* a segment with ACK at or below ISS is answered with a RST whose SEQ is
+  that SEG.ACK, as in RFC 9293.
+
+In each case the session reaches ESTABLISHED exactly as from SYN-SENT, and
+the control and order slots are built with the agreed options before
+``order_ready`` rises. A SYN-ACK still waiting to be sent when the session
+leaves SYN-RECEIVED is not sent.
+
+In TIME-WAIT, a segment with FIN and without SYN or RST whose FIN is at
+RCV.NXT - 1 (the peer's FIN again, with or without its data) is
+acknowledged and restarts the 2 MSL timer. It is not counted as a drop.
+PAWS still applies to it first. Any other unacceptable segment in
+TIME-WAIT is answered with an ACK and dropped as SEQ_WINDOW, and leaves
+the timer alone.
+
+An ACK below SND.UNA - MAX.SND.WND is dropped as ACK_INVALID and
+answered with a challenge ACK (RFC 5961 section 5.2), within the same
+budget as the challenge ACKs for RST and SYN (``CHACK`` per 1,000 TSval ticks,
+RFC 5961 section 7). The segment changes no state.
+
+A FIN occupies one sequence number, which must lie inside the receive
+window (RCV.NXT + RCV.WND as decided, right edge excluded). When a segment's
+data ends exactly on the right edge, its FIN lies one past it. The data is
+accepted, the FIN is not, the session stays in its state and an ACK for
+the new RCV.NXT is sent at once. The same immediate ACK is sent whenever a
+FIN arrives on accepted data but is not taken. The peer then retransmits
+the FIN. For example, with RCV.NXT = 1000 and a window of 100, a segment
+at SEQ 1000 with 99 bytes and FIN is accepted whole (RCV.NXT becomes
+1100), while one with 100 bytes and FIN leaves RCV.NXT at 1100 without the
+FIN.
+
+FIN-WAIT-2 runs the long timer with the ``TIME_WAIT`` interval. It is
+armed on entering FIN-WAIT-2 and restarted by every segment whose data is
+accepted in FIN-WAIT-2. Segments without accepted data (pure ACKs,
+out-of-order data) do not restart it.
+
 Registers
 ---------
 
@@ -658,6 +718,10 @@ Published state
      - ``mtoe_conn_mgr``
      - The control and order slots of the session are built for the
        current connection. Cleared by OPEN.
+   * - ``synack_ready``
+     - ``mtoe_conn_mgr``
+     - The SYN slot holds the options agreed with the peer, so a SYN-ACK
+       can be sent from it. Cleared by OPEN.
    * - ``conn_closing``
      - ``mtoe_conn_mgr``
      - CLOSE has been requested. No new order is started on the session.
@@ -701,7 +765,11 @@ Only one command is in progress at a time.
 * ``bld_*`` to ``mtoe_tx_tmpl``: a valid/ready build request, ``bld_full``
   low for the SYN slot alone and high for the control and four order slots
   with the settled options (``bld_ts_ok``, ``bld_ws_ok``), answered by a
-  one-cycle ``bld_done``.
+  one-cycle ``bld_done``. For the SYN slot the two option bits mask the
+  options the host requested: OPEN and BUILD pass both high, and the
+  rebuild for a SYN-ACK passes the options agreed with the peer. Builds
+  take the port in this order: the running command, SYN-ACK rebuilds, then
+  builds after the handshake.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
@@ -714,7 +782,12 @@ Only one command is in progress at a time.
 ``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
 one-cycle ``est_*`` pulse carrying the settled options, and
 ``mtoe_conn_mgr`` then builds the control and order slots and sets
-``tmpl_ready``.
+``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
+pulse with the agreed options. ``mtoe_conn_mgr`` then rebuilds the SYN
+slot with them and sets the session's ``synack_ready`` bit, which OPEN
+clears. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
+and ``mtoe_tx_arb`` sends it only while the session is in SYN-RECEIVED
+and its ``synack_ready`` bit is set.
 
 Receive path
 ~~~~~~~~~~~~

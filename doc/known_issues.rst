@@ -56,12 +56,6 @@ Features not yet built
   mutant table. No cover points are collected.
 * The gate-level check of the synthesized netlist (one top-level test,
   and Icarus from unknown values) is not written.
-* Simultaneous open is minimal: a bare SYN in SYN-SENT moves the session
-  to SYN-RECEIVED and the SYN is sent again, but no SYN-ACK is built.
-* A FIN retransmitted by the peer in TIME-WAIT is acknowledged but does not
-  restart the 2 MSL timer.
-* An ACK older than SND.UNA - MAX.SND.WND is dropped without the ACK that
-  RFC 5961 section 5.2 asks for.
 * Out-of-order segments are never kept, so every loss costs the peer a
   retransmission of everything after the hole.
 
@@ -77,11 +71,6 @@ Weaknesses
 * A window probe built just before the peer reopens its window is still
   sent, about 50 cycles after the reopening. It is a harmless duplicate
   ACK, but it is not needed.
-* Data received in FIN-WAIT-2 does not restart the FIN-WAIT-2 timeout, so a
-  half-closed peer that keeps sending for longer than ``TIME_WAIT`` is
-  closed without a RST.
-* A FIN that lies one byte past the receive window is accepted when the
-  segment's data ends exactly on the window edge.
 * The reference model keeps a constant receive window, so the rule that a
   smaller WINDOW never moves the right edge left is checked only by the
   session engine's unit test and its checker.

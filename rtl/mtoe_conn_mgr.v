@@ -64,6 +64,13 @@ module mtoe_conn_mgr #(
     input wire                 est_ts_ok,
     input wire                 est_ws_ok,
 
+    // SYN received in SYN-SENT
+    input  wire                 synrcv_valid,
+    input  wire [SESSION_W-1:0] synrcv_session,
+    input  wire                 synrcv_ts_ok,
+    input  wire                 synrcv_ws_ok,
+    output wire [ SESSIONS-1:0] synack_ready,
+
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire                              spec_busy,
     input wire [             SESSION_W-1:0] spec_busy_session,
@@ -107,6 +114,8 @@ module mtoe_conn_mgr #(
   reg [SESSIONS-1:0] est_pend_reg;
   reg [SESSIONS-1:0] est_ts_reg;
   reg [SESSIONS-1:0] est_ws_reg;
+  reg [SESSIONS-1:0] syn_pend_reg;
+  reg [SESSIONS-1:0] synack_ready_reg;
   reg exc_valid_reg;
   reg [`MTOE_EXC_W-1:0] exc_data_reg;
 
@@ -114,6 +123,7 @@ module mtoe_conn_mgr #(
   reg bld_valid_reg;
   reg bld_busy_reg;
   reg bld_for_cmd_reg;
+  reg bld_for_syn_reg;
   reg [SESSION_W-1:0] bld_session_reg;
   reg bld_full_reg;
   reg bld_ts_reg;
@@ -176,18 +186,26 @@ module mtoe_conn_mgr #(
   assign rb_valid   = event_end && (op_reg == `MTOE_CMD_READBACK);
   assign rb_pages   = buf_pages_used[session_reg*CNT_W+:CNT_W];
 
-  // Build requests from settled handshakes
+  // Build requests from settled handshakes and SYN-ACK rebuilds
   reg [SESSION_W-1:0] est_pick;
   reg est_any;
+  reg [SESSION_W-1:0] syn_pick;
+  reg syn_any;
   integer s;
 
   always @(*) begin
     est_pick = {SESSION_W{1'b0}};
     est_any  = 1'b0;
+    syn_pick = {SESSION_W{1'b0}};
+    syn_any  = 1'b0;
     for (s = SESSIONS - 1; s >= 0; s = s - 1) begin
       if (est_pend_reg[s]) begin
         est_pick = s[SESSION_W-1:0];
         est_any  = 1'b1;
+      end
+      if (syn_pend_reg[s]) begin
+        syn_pick = s[SESSION_W-1:0];
+        syn_any  = 1'b1;
       end
     end
   end
@@ -196,7 +214,8 @@ module mtoe_conn_mgr #(
   // pending handshakes stay in their bits and lose nothing by waiting.
   wire bld_free = !bld_valid_reg && !bld_busy_reg;
   wire cmd_build_grant = bld_free && (state_reg == S_BUILD);
-  wire est_build_grant = bld_free && !cmd_build_grant && est_any;
+  wire syn_build_grant = bld_free && !cmd_build_grant && syn_any;
+  wire est_build_grant = bld_free && !cmd_build_grant && !syn_any && est_any;
   wire bld_accept = bld_valid_reg && bld_ready;
 
   always @(posedge clk) begin
@@ -204,21 +223,34 @@ module mtoe_conn_mgr #(
       bld_valid_reg <= 1'b0;
       bld_busy_reg <= 1'b0;
       bld_for_cmd_reg <= 1'b0;
+      bld_for_syn_reg <= 1'b0;
       bld_session_reg <= {SESSION_W{1'b0}};
       bld_full_reg <= 1'b0;
       bld_ts_reg <= 1'b0;
       bld_ws_reg <= 1'b0;
     end else begin
+      // For the SYN slot the option bits mask what the host requested, so
+      // a command build leaves the request as it is
       if (cmd_build_grant) begin
         bld_valid_reg <= 1'b1;
         bld_for_cmd_reg <= 1'b1;
+        bld_for_syn_reg <= 1'b0;
         bld_session_reg <= session_reg;
         bld_full_reg <= 1'b0;
-        bld_ts_reg <= 1'b0;
-        bld_ws_reg <= 1'b0;
+        bld_ts_reg <= 1'b1;
+        bld_ws_reg <= 1'b1;
+      end else if (syn_build_grant) begin
+        bld_valid_reg <= 1'b1;
+        bld_for_cmd_reg <= 1'b0;
+        bld_for_syn_reg <= 1'b1;
+        bld_session_reg <= syn_pick;
+        bld_full_reg <= 1'b0;
+        bld_ts_reg <= est_ts_reg[syn_pick];
+        bld_ws_reg <= est_ws_reg[syn_pick];
       end else if (est_build_grant) begin
         bld_valid_reg <= 1'b1;
         bld_for_cmd_reg <= 1'b0;
+        bld_for_syn_reg <= 1'b0;
         bld_session_reg <= est_pick;
         bld_full_reg <= 1'b1;
         bld_ts_reg <= est_ts_reg[est_pick];
@@ -240,7 +272,8 @@ module mtoe_conn_mgr #(
   assign bld_ts_ok   = bld_ts_reg;
   assign bld_ws_ok   = bld_ws_reg;
 
-  wire est_build_done = bld_busy_reg && bld_done && !bld_for_cmd_reg;
+  wire est_build_done = bld_busy_reg && bld_done && !bld_for_cmd_reg && !bld_for_syn_reg;
+  wire syn_build_done = bld_busy_reg && bld_done && bld_for_syn_reg;
   wire cmd_build_done = bld_busy_reg && bld_done && bld_for_cmd_reg;
 
   // Command sequence
@@ -371,6 +404,7 @@ module mtoe_conn_mgr #(
       wire here = (session_reg == g[SESSION_W-1:0]);
       wire closed = (tcp_state[g*STATE_W+:STATE_W] == `MTOE_ST_CLOSED);
       wire est_here = est_valid && (est_session == g[SESSION_W-1:0]);
+      wire synrcv_here = synrcv_valid && (synrcv_session == g[SESSION_W-1:0]);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -380,6 +414,8 @@ module mtoe_conn_mgr #(
           est_pend_reg[g] <= 1'b0;
           est_ts_reg[g] <= 1'b0;
           est_ws_reg[g] <= 1'b0;
+          syn_pend_reg[g] <= 1'b0;
+          synack_ready_reg[g] <= 1'b0;
         end else begin
           if (lookup_end && here && (lk_cmd_refuse == `MTOE_REFUSE_NONE)) begin
             inserted_reg[g] <= (op_reg == `MTOE_CMD_INSERT);
@@ -404,14 +440,27 @@ module mtoe_conn_mgr #(
           if (est_build_done && (bld_session_reg == g[SESSION_W-1:0])) begin
             tmpl_ready_reg[g] <= 1'b1;
           end
+          if (syn_build_grant && (syn_pick == g[SESSION_W-1:0])) begin
+            syn_pend_reg[g] <= 1'b0;
+          end
+          if (syn_build_done && (bld_session_reg == g[SESSION_W-1:0])) begin
+            synack_ready_reg[g] <= 1'b1;
+          end
           if (open_valid_reg && here) begin
-            tmpl_ready_reg[g] <= 1'b0;
-            est_pend_reg[g]   <= 1'b0;
+            tmpl_ready_reg[g]   <= 1'b0;
+            est_pend_reg[g]     <= 1'b0;
+            syn_pend_reg[g]     <= 1'b0;
+            synack_ready_reg[g] <= 1'b0;
           end
           if (est_here) begin
             est_pend_reg[g] <= 1'b1;
             est_ts_reg[g]   <= est_ts_ok;
             est_ws_reg[g]   <= est_ws_ok;
+          end
+          if (synrcv_here) begin
+            syn_pend_reg[g] <= 1'b1;
+            est_ts_reg[g]   <= synrcv_ts_ok;
+            est_ws_reg[g]   <= synrcv_ws_ok;
           end
         end
       end
@@ -419,6 +468,7 @@ module mtoe_conn_mgr #(
   endgenerate
 
   assign tmpl_ready   = tmpl_ready_reg;
+  assign synack_ready = synack_ready_reg;
   assign conn_closing = closing_reg;
 
   // Refusal exceptions

@@ -90,6 +90,12 @@ module mtoe_rx_tcp #(
     output reg                 est_ts_ok,
     output reg                 est_ws_ok,
 
+    // SYN received in SYN-SENT
+    output reg                 synrcv_valid,
+    output reg [SESSION_W-1:0] synrcv_session,
+    output reg                 synrcv_ts_ok,
+    output reg                 synrcv_ws_ok,
+
     // Requests
     output reg                       ctl_valid,
     output reg  [     SESSION_W-1:0] ctl_session,
@@ -371,6 +377,8 @@ module mtoe_rx_tcp #(
 
   reg d_seq_eq_rcv;
   reg d_seq_ge_rcv;
+  reg d_seq_before_rcv;
+  reg d_last_before_rcv;
   reg d_last_ge_rcv;
   reg [SEQ_W-1:0] d_win_end;
   reg d_rcv_wnd_zero;
@@ -405,6 +413,8 @@ module mtoe_rx_tcp #(
   always @(posedge clk) begin
     d_seq_eq_rcv      <= (f_seq == f_rcv_nxt);
     d_seq_ge_rcv      <= !seq_minus_rcv[SEQ_W-1];
+    d_seq_before_rcv  <= (seq_minus_rcv == {SEQ_W{1'b1}});
+    d_last_before_rcv <= (last_minus_rcv == {SEQ_W{1'b1}});
     d_last_ge_rcv     <= !last_minus_rcv[SEQ_W-1];
     d_win_end         <= f_rcv_nxt + f_rcv_wnd;
     d_rcv_wnd_zero    <= (f_rcv_wnd == {SEQ_W{1'b0}});
@@ -570,6 +580,7 @@ module mtoe_rx_tcp #(
   wire dc_reclaim;
   wire dc_buf_close;
   wire dc_est_valid;
+  wire dc_synrcv_valid;
   wire dc_hev_done;
   wire [`MTOE_REFUSE_W-1:0] dc_hev_refuse;
   wire dc_drop_valid;
@@ -585,126 +596,129 @@ module mtoe_rx_tcp #(
   mtoe_rx_tcp_decide #(
       .TCMD_SLOTS(TCMD_SLOTS)
   ) u_decide (
-      .kind          (d_kind),
-      .seq           (d_seq),
-      .ack           (d_ack),
-      .wnd           (d_wnd),
-      .flags         (d_flags),
-      .payload_len   (d_payload_len),
-      .mss_valid     (d_mss_valid),
-      .mss           (d_mss),
-      .ws_valid      (d_ws_valid),
-      .ws            (d_ws),
-      .ts_valid      (d_ts_valid),
-      .tsval         (d_tsval),
-      .deliv         (d_deliv),
-      .deliv_end     (d_deliv_end),
-      .hev_op        (d_hev_op),
-      .hev_data      (d_hev_data),
-      .tev_kind      (d_tev_kind),
-      .tev_limit     (d_tev_limit),
-      .snd_nxt       (d_snd_nxt),
-      .state         (d_state_reg),
-      .snd_una       (d_snd_una),
-      .snd_wnd       (d_snd_wnd),
-      .snd_wl1       (d_snd_wl1),
-      .snd_wl2       (d_snd_wl2),
-      .max_snd_wnd   (d_max_snd_wnd),
-      .rcv_nxt       (d_rcv_nxt),
-      .rcv_wnd       (d_rcv_wnd),
-      .rcv_wnd_cfg   (d_rcv_wnd_cfg),
-      .ts_recent     (d_ts_recent),
-      .recover       (d_recover),
-      .fin_end       (d_fin_end),
-      .peer_mss      (d_peer_mss),
-      .snd_scale     (d_snd_scale),
-      .rcv_scale     (d_rcv_scale),
-      .ts_ok         (d_ts_ok),
-      .ws_ok         (d_ws_ok),
-      .req_ts        (d_req_ts),
-      .req_ws        (d_req_ws),
-      .recovering    (d_recovering),
-      .dup_count     (d_dup_count),
-      .ack_owed      (d_ack_owed),
-      .seq_eq_rcv    (d_seq_eq_rcv),
-      .seq_ge_rcv    (d_seq_ge_rcv),
-      .last_ge_rcv   (d_last_ge_rcv),
-      .win_end       (d_win_end),
-      .seq_last      (d_seq_last),
-      .rcv_wnd_zero  (d_rcv_wnd_zero),
-      .ack_gt_una    (d_ack_gt_una),
-      .ack_eq_una    (d_ack_eq_una),
-      .ack_gt_nxt    (d_ack_gt_nxt),
-      .ack_eq_nxt    (d_ack_eq_nxt),
-      .una_floor     (d_una_floor),
-      .ack_ge_recover(d_ack_ge_recover),
-      .ack_eq_fin    (d_ack_eq_fin),
-      .una_is_fin    (d_una_is_fin),
-      .outstanding   (d_outstanding),
-      .ts_older      (d_ts_older),
-      .wl1_lt_seq    (d_wl1_lt_seq),
-      .wl1_eq_seq    (d_wl1_eq_seq),
-      .wl2_le_ack    (d_wl2_le_ack),
-      .dseq_eq_rcv   (d_dseq_eq_rcv),
-      .fin_at_dend   (d_fin_at_dend),
-      .wnd_scaled    (d_wnd_scaled),
-      .seq_next      (d_seq_next),
-      .rcv_nxt_next  (d_rcv_nxt_next),
-      .deliv_end_next(d_deliv_end_next),
-      .snd_nxt_next  (d_snd_nxt_next),
-      .wnd_data      (d_wnd_data),
-      .wnd_data_fin  (d_wnd_data_fin),
-      .wnd_fin       (d_wnd_fin),
-      .wnd_fin_short (d_wnd_fin_short),
-      .prm_req_ts    (d_prm_req_ts_reg),
-      .prm_req_ws    (d_prm_req_ws_reg),
-      .prm_wscale    (d_prm_wscale_reg),
-      .prm_rcv_wnd   (d_prm_rcv_wnd_reg),
-      .chack_ok      (chack_ok_reg),
-      .n_state       (n_state),
-      .n_snd_una     (n_snd_una),
-      .n_snd_wnd     (n_snd_wnd),
-      .n_snd_wl1     (n_snd_wl1),
-      .n_snd_wl2     (n_snd_wl2),
-      .n_max_snd_wnd (n_max_snd_wnd),
-      .n_rcv_nxt     (n_rcv_nxt),
-      .n_rcv_wnd     (n_rcv_wnd),
-      .n_rcv_wnd_cfg (n_rcv_wnd_cfg),
-      .n_ts_recent   (n_ts_recent),
-      .n_recover     (n_recover),
-      .n_fin_end     (n_fin_end),
-      .n_peer_mss    (n_peer_mss),
-      .n_snd_scale   (n_snd_scale),
-      .n_rcv_scale   (n_rcv_scale),
-      .n_ts_ok       (n_ts_ok),
-      .n_ws_ok       (n_ws_ok),
-      .n_req_ts      (n_req_ts),
-      .n_req_ws      (n_req_ws),
-      .n_recovering  (n_recovering),
-      .n_dup_count   (n_dup_count),
-      .n_ack_owed    (n_ack_owed),
-      .vd_valid      (dc_vd_valid),
-      .vd_good       (dc_vd_good),
-      .ctl_valid     (dc_ctl_valid),
-      .ctl_kind      (dc_ctl_kind),
-      .ctl_seq       (dc_ctl_seq),
-      .rtx_valid     (dc_rtx_valid),
-      .rtx_kind      (dc_rtx_kind),
-      .rtx_una       (dc_rtx_una),
-      .reclaim       (dc_reclaim),
-      .buf_close     (dc_buf_close),
-      .est_valid     (dc_est_valid),
-      .hev_done      (dc_hev_done),
-      .hev_refuse    (dc_hev_refuse),
-      .drop_valid    (dc_drop_valid),
-      .drop_reason   (dc_drop_reason),
-      .chack_use     (dc_chack_use),
-      .tcmd_valid    (dc_tcmd_valid),
-      .tcmd_op       (dc_tcmd_op),
-      .tcmd_value    (dc_tcmd_value),
-      .exc_valid     (dc_exc_valid),
-      .exc_code      (dc_exc_code),
-      .exc_data      (dc_exc_data)
+      .kind           (d_kind),
+      .seq            (d_seq),
+      .ack            (d_ack),
+      .wnd            (d_wnd),
+      .flags          (d_flags),
+      .payload_len    (d_payload_len),
+      .mss_valid      (d_mss_valid),
+      .mss            (d_mss),
+      .ws_valid       (d_ws_valid),
+      .ws             (d_ws),
+      .ts_valid       (d_ts_valid),
+      .tsval          (d_tsval),
+      .deliv          (d_deliv),
+      .deliv_end      (d_deliv_end),
+      .hev_op         (d_hev_op),
+      .hev_data       (d_hev_data),
+      .tev_kind       (d_tev_kind),
+      .tev_limit      (d_tev_limit),
+      .snd_nxt        (d_snd_nxt),
+      .state          (d_state_reg),
+      .snd_una        (d_snd_una),
+      .snd_wnd        (d_snd_wnd),
+      .snd_wl1        (d_snd_wl1),
+      .snd_wl2        (d_snd_wl2),
+      .max_snd_wnd    (d_max_snd_wnd),
+      .rcv_nxt        (d_rcv_nxt),
+      .rcv_wnd        (d_rcv_wnd),
+      .rcv_wnd_cfg    (d_rcv_wnd_cfg),
+      .ts_recent      (d_ts_recent),
+      .recover        (d_recover),
+      .fin_end        (d_fin_end),
+      .peer_mss       (d_peer_mss),
+      .snd_scale      (d_snd_scale),
+      .rcv_scale      (d_rcv_scale),
+      .ts_ok          (d_ts_ok),
+      .ws_ok          (d_ws_ok),
+      .req_ts         (d_req_ts),
+      .req_ws         (d_req_ws),
+      .recovering     (d_recovering),
+      .dup_count      (d_dup_count),
+      .ack_owed       (d_ack_owed),
+      .seq_eq_rcv     (d_seq_eq_rcv),
+      .seq_ge_rcv     (d_seq_ge_rcv),
+      .seq_before_rcv (d_seq_before_rcv),
+      .last_before_rcv(d_last_before_rcv),
+      .last_ge_rcv    (d_last_ge_rcv),
+      .win_end        (d_win_end),
+      .seq_last       (d_seq_last),
+      .rcv_wnd_zero   (d_rcv_wnd_zero),
+      .ack_gt_una     (d_ack_gt_una),
+      .ack_eq_una     (d_ack_eq_una),
+      .ack_gt_nxt     (d_ack_gt_nxt),
+      .ack_eq_nxt     (d_ack_eq_nxt),
+      .una_floor      (d_una_floor),
+      .ack_ge_recover (d_ack_ge_recover),
+      .ack_eq_fin     (d_ack_eq_fin),
+      .una_is_fin     (d_una_is_fin),
+      .outstanding    (d_outstanding),
+      .ts_older       (d_ts_older),
+      .wl1_lt_seq     (d_wl1_lt_seq),
+      .wl1_eq_seq     (d_wl1_eq_seq),
+      .wl2_le_ack     (d_wl2_le_ack),
+      .dseq_eq_rcv    (d_dseq_eq_rcv),
+      .fin_at_dend    (d_fin_at_dend),
+      .wnd_scaled     (d_wnd_scaled),
+      .seq_next       (d_seq_next),
+      .rcv_nxt_next   (d_rcv_nxt_next),
+      .deliv_end_next (d_deliv_end_next),
+      .snd_nxt_next   (d_snd_nxt_next),
+      .wnd_data       (d_wnd_data),
+      .wnd_data_fin   (d_wnd_data_fin),
+      .wnd_fin        (d_wnd_fin),
+      .wnd_fin_short  (d_wnd_fin_short),
+      .prm_req_ts     (d_prm_req_ts_reg),
+      .prm_req_ws     (d_prm_req_ws_reg),
+      .prm_wscale     (d_prm_wscale_reg),
+      .prm_rcv_wnd    (d_prm_rcv_wnd_reg),
+      .chack_ok       (chack_ok_reg),
+      .n_state        (n_state),
+      .n_snd_una      (n_snd_una),
+      .n_snd_wnd      (n_snd_wnd),
+      .n_snd_wl1      (n_snd_wl1),
+      .n_snd_wl2      (n_snd_wl2),
+      .n_max_snd_wnd  (n_max_snd_wnd),
+      .n_rcv_nxt      (n_rcv_nxt),
+      .n_rcv_wnd      (n_rcv_wnd),
+      .n_rcv_wnd_cfg  (n_rcv_wnd_cfg),
+      .n_ts_recent    (n_ts_recent),
+      .n_recover      (n_recover),
+      .n_fin_end      (n_fin_end),
+      .n_peer_mss     (n_peer_mss),
+      .n_snd_scale    (n_snd_scale),
+      .n_rcv_scale    (n_rcv_scale),
+      .n_ts_ok        (n_ts_ok),
+      .n_ws_ok        (n_ws_ok),
+      .n_req_ts       (n_req_ts),
+      .n_req_ws       (n_req_ws),
+      .n_recovering   (n_recovering),
+      .n_dup_count    (n_dup_count),
+      .n_ack_owed     (n_ack_owed),
+      .vd_valid       (dc_vd_valid),
+      .vd_good        (dc_vd_good),
+      .ctl_valid      (dc_ctl_valid),
+      .ctl_kind       (dc_ctl_kind),
+      .ctl_seq        (dc_ctl_seq),
+      .rtx_valid      (dc_rtx_valid),
+      .rtx_kind       (dc_rtx_kind),
+      .rtx_una        (dc_rtx_una),
+      .reclaim        (dc_reclaim),
+      .buf_close      (dc_buf_close),
+      .est_valid      (dc_est_valid),
+      .synrcv_valid   (dc_synrcv_valid),
+      .hev_done       (dc_hev_done),
+      .hev_refuse     (dc_hev_refuse),
+      .drop_valid     (dc_drop_valid),
+      .drop_reason    (dc_drop_reason),
+      .chack_use      (dc_chack_use),
+      .tcmd_valid     (dc_tcmd_valid),
+      .tcmd_op        (dc_tcmd_op),
+      .tcmd_value     (dc_tcmd_value),
+      .exc_valid      (dc_exc_valid),
+      .exc_code       (dc_exc_code),
+      .exc_data       (dc_exc_data)
   );
 
   wire [WORD_W-1:0] n_word = {
@@ -756,6 +770,7 @@ module mtoe_rx_tcp #(
   reg w_reclaim;
   reg w_buf_close;
   reg w_est_valid;
+  reg w_synrcv_valid;
   reg w_est_ts_ok;
   reg w_est_ws_ok;
   reg w_hev_done;
@@ -814,33 +829,35 @@ module mtoe_rx_tcp #(
   // Requests, registered through write back
   always @(posedge clk) begin
     if (rst) begin
-      vd_valid     <= 1'b0;
-      vd_session   <= {SESSION_W{1'b0}};
-      vd_good      <= 1'b0;
-      vd_rcv_nxt   <= {SEQ_W{1'b0}};
-      w_ctl_valid  <= 1'b0;
-      w_rtx_valid  <= 1'b0;
-      w_reclaim    <= 1'b0;
-      w_buf_close  <= 1'b0;
-      w_est_valid  <= 1'b0;
-      w_hev_done   <= 1'b0;
-      w_drop_valid <= 1'b0;
-      w_tcmd_valid <= {TCMD_SLOTS{1'b0}};
-      w_exc_valid  <= {EXC_SLOTS{1'b0}};
+      vd_valid       <= 1'b0;
+      vd_session     <= {SESSION_W{1'b0}};
+      vd_good        <= 1'b0;
+      vd_rcv_nxt     <= {SEQ_W{1'b0}};
+      w_ctl_valid    <= 1'b0;
+      w_rtx_valid    <= 1'b0;
+      w_reclaim      <= 1'b0;
+      w_buf_close    <= 1'b0;
+      w_est_valid    <= 1'b0;
+      w_synrcv_valid <= 1'b0;
+      w_hev_done     <= 1'b0;
+      w_drop_valid   <= 1'b0;
+      w_tcmd_valid   <= {TCMD_SLOTS{1'b0}};
+      w_exc_valid    <= {EXC_SLOTS{1'b0}};
     end else begin
-      vd_valid     <= d_valid_reg && dc_vd_valid;
-      vd_session   <= d_session;
-      vd_good      <= dc_vd_good;
-      vd_rcv_nxt   <= n_rcv_nxt;
-      w_ctl_valid  <= d_valid_reg && dc_ctl_valid;
-      w_rtx_valid  <= d_valid_reg && dc_rtx_valid;
-      w_reclaim    <= d_valid_reg && dc_reclaim;
-      w_buf_close  <= d_valid_reg && dc_buf_close;
-      w_est_valid  <= d_valid_reg && dc_est_valid;
-      w_hev_done   <= d_valid_reg && dc_hev_done;
-      w_drop_valid <= d_valid_reg && dc_drop_valid;
-      w_tcmd_valid <= d_valid_reg ? dc_tcmd_valid : {TCMD_SLOTS{1'b0}};
-      w_exc_valid  <= {d_valid_reg && dc_exc_valid, state_changed};
+      vd_valid       <= d_valid_reg && dc_vd_valid;
+      vd_session     <= d_session;
+      vd_good        <= dc_vd_good;
+      vd_rcv_nxt     <= n_rcv_nxt;
+      w_ctl_valid    <= d_valid_reg && dc_ctl_valid;
+      w_rtx_valid    <= d_valid_reg && dc_rtx_valid;
+      w_reclaim      <= d_valid_reg && dc_reclaim;
+      w_buf_close    <= d_valid_reg && dc_buf_close;
+      w_est_valid    <= d_valid_reg && dc_est_valid;
+      w_synrcv_valid <= d_valid_reg && dc_synrcv_valid;
+      w_hev_done     <= d_valid_reg && dc_hev_done;
+      w_drop_valid   <= d_valid_reg && dc_drop_valid;
+      w_tcmd_valid   <= d_valid_reg ? dc_tcmd_valid : {TCMD_SLOTS{1'b0}};
+      w_exc_valid    <= {d_valid_reg && dc_exc_valid, state_changed};
     end
     vd_session    <= d_session;
     vd_good       <= dc_vd_good;
@@ -889,6 +906,10 @@ module mtoe_rx_tcp #(
       est_session       <= {SESSION_W{1'b0}};
       est_ts_ok         <= 1'b0;
       est_ws_ok         <= 1'b0;
+      synrcv_valid      <= 1'b0;
+      synrcv_session    <= {SESSION_W{1'b0}};
+      synrcv_ts_ok      <= 1'b0;
+      synrcv_ws_ok      <= 1'b0;
       hev_refuse        <= `MTOE_REFUSE_NONE;
       st_tcp_reason     <= `MTOE_DROP_NONE;
       rb_state          <= `MTOE_ST_CLOSED;
@@ -917,6 +938,10 @@ module mtoe_rx_tcp #(
       est_session       <= w_session_reg;
       est_ts_ok         <= w_est_ts_ok;
       est_ws_ok         <= w_est_ws_ok;
+      synrcv_valid      <= w_valid_reg && w_synrcv_valid;
+      synrcv_session    <= w_session_reg;
+      synrcv_ts_ok      <= w_est_ts_ok;
+      synrcv_ws_ok      <= w_est_ws_ok;
       hev_refuse        <= w_hev_refuse;
       st_tcp_reason     <= w_drop_reason;
       rb_state          <= w_rb_state;

@@ -61,6 +61,8 @@ module mtoe_rx_tcp_decide #(
     // Compares from the decode stage
     input wire                   seq_eq_rcv,
     input wire                   seq_ge_rcv,
+    input wire                   seq_before_rcv,
+    input wire                   last_before_rcv,
     input wire                   last_ge_rcv,
     input wire [`MTOE_SEQ_W-1:0] win_end,
     input wire [`MTOE_SEQ_W-1:0] seq_last,
@@ -133,6 +135,7 @@ module mtoe_rx_tcp_decide #(
     output reg                                reclaim,
     output reg                                buf_close,
     output reg                                est_valid,
+    output reg                                synrcv_valid,
     output reg                                hev_done,
     output reg  [         `MTOE_REFUSE_W-1:0] hev_refuse,
     output reg                                drop_valid,
@@ -203,6 +206,13 @@ module mtoe_rx_tcp_decide #(
                     ((seq_ge_rcv && seq_lt_win) || (last_ge_rcv && last_lt_win));
   wire paws_fail = ts_ok && ts_valid && !rst_flag && ts_older;
   wire seq_le_rcv = seq_eq_rcv || !seq_ge_rcv;
+  wire fin_in_window = (wnd_data != {SEQ_W{1'b0}});
+
+  // The peer's SYN-ACK in SYN-RECEIVED (simultaneous open) and its FIN
+  // again in TIME-WAIT both sit one before RCV.NXT
+  wire synack_again = (state == `MTOE_ST_SYN_RECEIVED) && syn && ack_flag && !rst_flag && !fin &&
+                      !has_data && seq_before_rcv;
+  wire fin_again = (state == `MTOE_ST_TIME_WAIT) && fin && !syn && !rst_flag && last_before_rcv;
   wire dup_ack = ack_eq_una && !has_data && !fin && wnd_same && outstanding;
   wire wnd_update = (ack_gt_una || ack_eq_una) && (wl1_lt_seq || (wl1_eq_seq && wl2_le_ack));
 
@@ -214,6 +224,7 @@ module mtoe_rx_tcp_decide #(
   reg want_challenge;
   reg conn_reset;
   reg keepalive_rearm;
+  reg long_restart;
   reg [BASE_SLOTS-1:0] base_tcmd_valid;
   reg [BASE_SLOTS*TCMD_W-1:0] base_tcmd_op;
   reg [BASE_SLOTS*VALUE_W-1:0] base_tcmd_value;
@@ -260,6 +271,7 @@ module mtoe_rx_tcp_decide #(
     reclaim         = 1'b0;
     buf_close       = 1'b0;
     est_valid       = 1'b0;
+    synrcv_valid    = 1'b0;
     hev_done        = 1'b0;
     hev_refuse      = `MTOE_REFUSE_NONE;
     drop_valid      = 1'b0;
@@ -280,6 +292,7 @@ module mtoe_rx_tcp_decide #(
     want_challenge  = 1'b0;
     conn_reset      = 1'b0;
     keepalive_rearm = 1'b0;
+    long_restart    = 1'b0;
 
     case (kind)
       EV_SEG: begin
@@ -334,10 +347,18 @@ module mtoe_rx_tcp_decide #(
               base_tcmd_op    = {{TCMD_W{1'b0}}, `MTOE_TCMD_RTT_ACK, `MTOE_TCMD_RTO_STOP};
               base_tcmd_value = {{VALUE_W{1'b0}}, ack, ack};
             end else begin
-              // simultaneous open: we only repeat our SYN
-              n_state   = `MTOE_ST_SYN_RECEIVED;
-              ctl_valid = 1'b1;
-              ctl_kind  = `MTOE_CTL_SYN;
+              // Simultaneous open. The SYN-ACK waits in the arbiter until the
+              // SYN slot is rebuilt with the options agreed here.
+              n_state         = `MTOE_ST_SYN_RECEIVED;
+              n_snd_wnd       = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd};
+              n_max_snd_wnd   = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd};
+              n_snd_wl1       = seq;
+              synrcv_valid    = 1'b1;
+              ctl_valid       = 1'b1;
+              ctl_kind        = `MTOE_CTL_SYNACK;
+              base_tcmd_valid = 3'b001;
+              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_RESTART};
+              base_tcmd_value = {{2 * VALUE_W{1'b0}}, snd_una};
             end
           end
         end else if (paws_fail) begin
@@ -346,7 +367,12 @@ module mtoe_rx_tcp_decide #(
           ctl_kind    = `MTOE_CTL_ACK;
           drop_valid  = 1'b1;
           drop_reason = `MTOE_DROP_PAWS;
-        end else if (!acceptable) begin
+        end else if (fin_again) begin
+          // RFC 9293 section 3.10.7.4: acknowledge and restart 2 MSL
+          ctl_valid    = 1'b1;
+          ctl_kind     = `MTOE_CTL_ACK;
+          long_restart = 1'b1;
+        end else if (!acceptable && !synack_again) begin
           if (!rst_flag) begin
             ctl_valid   = 1'b1;
             ctl_kind    = `MTOE_CTL_ACK;
@@ -364,7 +390,7 @@ module mtoe_rx_tcp_decide #(
             drop_valid     = 1'b1;
             drop_reason    = `MTOE_DROP_RST_CHALLENGE;
           end
-        end else if (syn) begin
+        end else if (syn && !synack_again) begin
           // RFC 5961 section 4.2
           want_challenge = 1'b1;
           drop_valid     = 1'b1;
@@ -378,9 +404,10 @@ module mtoe_rx_tcp_decide #(
           drop_valid  = 1'b1;
           drop_reason = `MTOE_DROP_ACK_INVALID;
         end else if (ack_lt_floor) begin
-          // RFC 5961 section 5.2
-          drop_valid  = 1'b1;
-          drop_reason = `MTOE_DROP_ACK_INVALID;
+          // RFC 5961 section 5.2, answered within the challenge-ACK budget
+          want_challenge = 1'b1;
+          drop_valid     = 1'b1;
+          drop_reason    = `MTOE_DROP_ACK_INVALID;
         end else if ((state == `MTOE_ST_SYN_RECEIVED) && !ack_gt_una) begin
           ctl_valid   = 1'b1;
           ctl_kind    = `MTOE_CTL_RST;
@@ -394,6 +421,10 @@ module mtoe_rx_tcp_decide #(
           if (state == `MTOE_ST_SYN_RECEIVED) begin
             mid_state = `MTOE_ST_ESTABLISHED;
             est_valid = 1'b1;
+            if (synack_again) begin
+              ctl_valid = 1'b1;
+              ctl_kind  = `MTOE_CTL_ACK;
+            end
           end
 
           // TS.Recent (RFC 7323 section 4.3)
@@ -439,7 +470,13 @@ module mtoe_rx_tcp_decide #(
           end
 
           // send window (RFC 9293 section 3.10.7.4, RFC 7323 section 2.3)
-          if (wnd_update) begin
+          if (state == `MTOE_ST_SYN_RECEIVED) begin
+            // the handshake sets the window outright, and a SYN-ACK's is never scaled
+            n_snd_wnd     = syn ? {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd} : wnd_scaled;
+            n_snd_wl1     = seq;
+            n_snd_wl2     = ack;
+            n_max_snd_wnd = n_snd_wnd;
+          end else if (wnd_update) begin
             n_snd_wnd     = wnd_scaled;
             n_snd_wl1     = seq;
             n_snd_wl2     = ack;
@@ -484,8 +521,9 @@ module mtoe_rx_tcp_decide #(
               end
             end
 
-            // FIN at RCV.NXT after the data
-            fin_take = fin && !text_bad && (has_data ? (text_ok && fin_at_dend) : seq_eq_rcv) &&
+            // FIN at RCV.NXT after the data, and inside the window
+            fin_take = fin && !text_bad &&
+                       (has_data ? (text_ok && fin_at_dend && fin_in_window) : seq_eq_rcv) &&
                        ((mid_state == `MTOE_ST_ESTABLISHED) || (mid_state == `MTOE_ST_FIN_WAIT_1) ||
                         (mid_state == `MTOE_ST_FIN_WAIT_2));
             if (fin_take) begin
@@ -500,8 +538,11 @@ module mtoe_rx_tcp_decide #(
                 default:              n_state = `MTOE_ST_TIME_WAIT;
               endcase
             end else if (text_ok) begin
-              // acknowledge every second segment at once, otherwise arm the delayed ACK
-              if (ack_owed) begin
+              // Acknowledge every second segment at once, otherwise arm the
+              // delayed ACK. A FIN left outside the window is acknowledged at
+              // once, so the peer sees the new edge before it retransmits.
+              long_restart = (mid_state == `MTOE_ST_FIN_WAIT_2);
+              if (ack_owed || fin) begin
                 n_ack_owed = 1'b0;
                 ctl_valid  = 1'b1;
                 ctl_kind   = `MTOE_CTL_ACK;
@@ -645,7 +686,7 @@ module mtoe_rx_tcp_decide #(
               exc_data   = snd_una;
             end else if (st_syn_sent || (state == `MTOE_ST_SYN_RECEIVED)) begin
               ctl_valid  = 1'b1;
-              ctl_kind   = `MTOE_CTL_SYN;
+              ctl_kind   = st_syn_sent ? `MTOE_CTL_SYN : `MTOE_CTL_SYNACK;
               base_tcmd_valid = 3'b001;
               base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_BACKOFF};
             end else if (st_fin_wait && una_is_fin) begin
@@ -693,6 +734,12 @@ module mtoe_rx_tcp_decide #(
 
     endcase
 
+    // SYN-RECEIVED has no control slot yet, so the SYN-ACK is our acknowledgment
+    if ((state == `MTOE_ST_SYN_RECEIVED) && (n_state == `MTOE_ST_SYN_RECEIVED) &&
+        (ctl_kind == `MTOE_CTL_ACK)) begin
+      ctl_kind = `MTOE_CTL_SYNACK;
+    end
+
     // Long timer: TIME-WAIT length on entering FIN-WAIT-2 or TIME-WAIT,
     // otherwise a keepalive restart for a live connection. While the timers
     // run window probes, KEEPALIVE only leaves the keepalive enabled, so the
@@ -700,7 +747,7 @@ module mtoe_rx_tcp_decide #(
     long_tcmd_valid = 1'b0;
     long_tcmd_op    = `MTOE_TCMD_KEEPALIVE;
     if (((n_state == `MTOE_ST_FIN_WAIT_2) || (n_state == `MTOE_ST_TIME_WAIT)) &&
-        (n_state != state)) begin
+        ((n_state != state) || long_restart)) begin
       long_tcmd_valid = 1'b1;
       long_tcmd_op    = `MTOE_TCMD_TIME_WAIT;
     end else if (keepalive_rearm &&

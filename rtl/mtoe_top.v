@@ -189,6 +189,13 @@ module mtoe_top #(
   wire                               est_ts_ok;
   wire                               est_ws_ok;
 
+  // SYN received in SYN-SENT, and the SYN slot rebuilt for the SYN-ACK
+  wire                               synrcv_valid;
+  wire [              SESSION_W-1:0] synrcv_session;
+  wire                               synrcv_ts_ok;
+  wire                               synrcv_ws_ok;
+  wire [               SESSIONS-1:0] synack_ready;
+
   // Parsed receive beats and header events
   wire                               pb_valid;
   wire [           `MTOE_DATA_W-1:0] pb_data;
@@ -534,6 +541,11 @@ module mtoe_top #(
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
+      .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
       .spec_busy_session(spec_busy_session),
@@ -750,6 +762,10 @@ module mtoe_top #(
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
       .ctl_valid        (ctl_valid),
       .ctl_session      (ctl_session),
       .ctl_kind         (ctl_kind),
@@ -886,7 +902,9 @@ module mtoe_top #(
   // Every message type follows the session's readiness for its longest type
   genvar ready_session;
   generate
-    for (ready_session = 0; ready_session < SESSIONS; ready_session = ready_session + 1) begin : g_ready
+    for (
+        ready_session = 0; ready_session < SESSIONS; ready_session = ready_session + 1
+    ) begin : g_ready
       assign order_ready[ready_session*`MTOE_TYPES+:`MTOE_TYPES] = {`MTOE_TYPES{session_ready[ready_session]}};
     end
   endgenerate
@@ -982,6 +1000,7 @@ module mtoe_top #(
       .rtx_kind      (rtx_kind),
       .rtx_una       (rtx_una),
       .tmpl_ready    (tmpl_ready),
+      .synack_ready  (synack_ready),
       .tcp_state     (tcp_state),
       .tcp_snd_una   (tcp_snd_una),
       .rr_req_valid  (rr_req_valid),

@@ -35,6 +35,7 @@ module mtoe_tx_arb #(
 
     // Published state
     input wire [              SESSIONS-1:0] tmpl_ready,
+    input wire [              SESSIONS-1:0] synack_ready,
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
 
@@ -121,6 +122,7 @@ module mtoe_tx_arb #(
   reg [SESSIONS-1:0] chal_reg;
   reg [SESSIONS-1:0] rst_reg;
   reg [SESSIONS-1:0] syn_reg;
+  reg [SESSIONS-1:0] synack_reg;
   reg [SESSIONS-1:0] fin_reg;
   reg [SESSIONS-1:0] probe_reg;
   reg [SESSIONS-1:0] keep_reg;
@@ -137,14 +139,19 @@ module mtoe_tx_arb #(
 
   // Eligible sessions
   wire [SESSIONS-1:0] elig;
+  wire [SESSIONS-1:0] in_syn_sent;
+  wire [SESSIONS-1:0] in_syn_rcvd;
   genvar g;
   generate
     for (g = 0; g < SESSIONS; g = g + 1) begin : g_elig
       wire syn_sent = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_SENT);
+      wire syn_rcvd = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_RECEIVED);
+      assign in_syn_sent[g] = syn_sent;
+      assign in_syn_rcvd[g] = syn_rcvd;
       wire others = fin_reg[g] || chal_reg[g] || (dup_reg[g*DUP_W+:DUP_W] != {DUP_W{1'b0}}) ||
           ack_reg[g] || probe_reg[g] || keep_reg[g];
-      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent)) || syn_reg[g] ||
-          (tmpl_ready[g] && others);
+      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent)) || (syn_reg[g] && syn_sent) ||
+          (synack_reg[g] && syn_rcvd && synack_ready[g]) || (tmpl_ready[g] && others);
     end
   endgenerate
 
@@ -184,13 +191,17 @@ module mtoe_tx_arb #(
   wire [`MTOE_STATE_W-1:0] c_state = tcp_state[cs*`MTOE_STATE_W+:`MTOE_STATE_W];
   wire c_rst_ok = rst_reg[cs] && (c_ready || c_state == `MTOE_ST_SYN_SENT);
   wire c_dup = (dup_reg[cs*DUP_W+:DUP_W] != {DUP_W{1'b0}});
+  wire c_syn_ok = syn_reg[cs] && (c_state == `MTOE_ST_SYN_SENT);
+  wire c_synack_ok = synack_reg[cs] && synack_ready[cs] && (c_state == `MTOE_ST_SYN_RECEIVED);
   reg [`MTOE_CTL_W-1:0] c_kind;
 
   always @* begin
     if (c_rst_ok) begin
       c_kind = `MTOE_CTL_RST;
-    end else if (syn_reg[cs]) begin
+    end else if (c_syn_ok) begin
       c_kind = `MTOE_CTL_SYN;
+    end else if (c_synack_ok) begin
+      c_kind = `MTOE_CTL_SYNACK;
     end else if (!c_ready) begin
       c_kind = `MTOE_CTL_NONE;
     end else if (fin_reg[cs]) begin
@@ -225,7 +236,12 @@ module mtoe_tx_arb #(
       end
       `MTOE_CTL_SYN: begin
         c_stx   = `MTOE_STX_SYN;
-        c_flags = (c_state == `MTOE_ST_SYN_RECEIVED) ? FLAG_SYN | FLAG_ACK : FLAG_SYN;
+        c_flags = FLAG_SYN;
+        c_slot  = `MTOE_SLOT_SYN;
+      end
+      `MTOE_CTL_SYNACK: begin
+        c_stx   = `MTOE_STX_SYN;
+        c_flags = FLAG_SYN | FLAG_ACK;
         c_slot  = `MTOE_SLOT_SYN;
       end
       `MTOE_CTL_FIN: begin
@@ -361,6 +377,7 @@ module mtoe_tx_arb #(
           chal_reg[g]             <= 1'b0;
           rst_reg[g]              <= 1'b0;
           syn_reg[g]              <= 1'b0;
+          synack_reg[g]           <= 1'b0;
           fin_reg[g]              <= 1'b0;
           probe_reg[g]            <= 1'b0;
           keep_reg[g]             <= 1'b0;
@@ -375,9 +392,13 @@ module mtoe_tx_arb #(
           rst_reg[g] <= ((rst_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_RST) ||
               (restore_hit && inf_kind_reg == `MTOE_CTL_RST)) &&
               !(grant_hit && c_kind == `MTOE_CTL_RST));
+          // A handshake request left over from an earlier state is dropped
           syn_reg[g] <= ((syn_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_SYN) ||
               (restore_hit && inf_kind_reg == `MTOE_CTL_SYN)) &&
-              !(grant_hit && c_kind == `MTOE_CTL_SYN));
+              !(grant_hit && c_kind == `MTOE_CTL_SYN)) && in_syn_sent[g];
+          synack_reg[g] <= ((synack_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_SYNACK) ||
+              (restore_hit && inf_kind_reg == `MTOE_CTL_SYNACK)) &&
+              !(grant_hit && c_kind == `MTOE_CTL_SYNACK)) && in_syn_rcvd[g];
           fin_reg[g] <= ((fin_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_FIN) ||
               (restore_hit && inf_kind_reg == `MTOE_CTL_FIN)) &&
               !(grant_hit && c_kind == `MTOE_CTL_FIN));

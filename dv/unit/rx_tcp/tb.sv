@@ -86,6 +86,10 @@ module tb;
   logic [SESSION_W-1:0] est_session;
   logic est_ts_ok;
   logic est_ws_ok;
+  logic synrcv_valid;
+  logic [SESSION_W-1:0] synrcv_session;
+  logic synrcv_ts_ok;
+  logic synrcv_ws_ok;
   logic ctl_valid;
   logic [SESSION_W-1:0] ctl_session;
   logic [3:0] ctl_kind;
@@ -171,6 +175,10 @@ module tb;
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
       .ctl_valid        (ctl_valid),
       .ctl_session      (ctl_session),
       .ctl_kind         (ctl_kind),
@@ -217,6 +225,9 @@ module tb;
   int o_est;
   bit o_est_ts;
   bit o_est_ws;
+  int o_synrcv;
+  bit o_synrcv_ts;
+  bit o_synrcv_ws;
   int o_vd;
   bit o_vd_good;
   logic [31:0] o_vd_rcv;
@@ -256,6 +267,12 @@ module tb;
         o_est_ts = est_ts_ok;
         o_est_ws = est_ws_ok;
         log_est.push_back($sformatf("%0d %0d %0d", est_session, est_ts_ok, est_ws_ok));
+      end
+      if (synrcv_valid) begin
+        o_synrcv++;
+        o_synrcv_ts = synrcv_ts_ok;
+        o_synrcv_ws = synrcv_ws_ok;
+        log_est.push_back($sformatf("syn %0d %0d %0d", synrcv_session, synrcv_ts_ok, synrcv_ws_ok));
       end
       if (vd_valid) begin
         o_vd++;
@@ -311,6 +328,7 @@ module tb;
     o_reclaim = 0;
     o_close = 0;
     o_est = 0;
+    o_synrcv = 0;
     o_vd = 0;
     o_drop = 0;
     o_hev = 0;
@@ -742,7 +760,7 @@ module tb;
     check(pub(tcp_snd_lim, 1) == u + (1000 << WS_PEER), "send window kept at 8000");
     seg(1, r, u - (1000 << WS_PEER) - 1, 16'd1001, F_ACK, 0, 1, 108);
     want_drop(`MTOE_DROP_ACK_INVALID);
-    want_no_ctl();
+    want_ctl(`MTOE_CTL_CHALLENGE);
     seg(1, r, u - (1000 << WS_PEER), 16'd1001, F_ACK, 0, 1, 108);
     want_no_drop();
 
@@ -934,7 +952,8 @@ module tb;
     want_tcmds({`MTOE_TCMD_RTO_BACKOFF});
     seg(8, 32'hE000, 0, 16'd1000, F_SYN);
     want_state(8, `MTOE_ST_SYN_RECEIVED);
-    want_ctl(`MTOE_CTL_SYN);
+    want_ctl(`MTOE_CTL_SYNACK);
+    check(o_synrcv == 1, "SYN in SYN-SENT asks for the SYN-ACK rebuild");
 
     scene = "retry limit";
     establish(9, 32'hF000, 32'hF800, 1);
@@ -971,6 +990,7 @@ module tb;
     window_shrink();
     fin_wait_2_timeout();
     keepalive();
+    protocol_fixes();
   endtask
 
   // Receive window shrink (RFC 9293 section 3.8.6): the right edge never
@@ -1034,17 +1054,25 @@ module tb;
     want_state(12, `MTOE_ST_CLOSE_WAIT);
     check(pub(tcp_rcv_lim, 12) == r + RCV_WND, "edge after FIN alone");
 
-    // The FIN sits on the edge itself: nothing is left, so the host's window
-    // of 10 starts from the new RCV.NXT
-    scene = "window shrink, FIN on the edge";
+    // The data ends on the edge, so the FIN lies past it and is not taken.
+    // Nothing is left, so the host's window of 10 starts from the new RCV.NXT.
+    scene = "window shrink, data up to the edge";
     establish(13, 32'h0005_1000, 32'h0006_2000, 0);
     r = 32'h0006_2001;
     host(`MTOE_HEV_WINDOW, 13, 32'd10);
     seg(13, r, 32'h0005_1001, 16'd1000, F_ACK | F_FIN, 20000, 0, 0, 1, r, r + RCV_WND);
-    want_vd(1, r + RCV_WND + 1);
+    want_vd(1, r + RCV_WND);
+    want_state(13, `MTOE_ST_ESTABLISHED);
+    check(pub(tcp_rcv_lim, 13) == r + RCV_WND + 10, $sformatf(
+          "edge %h, expected %h", pub(tcp_rcv_lim, 13), r + RCV_WND + 10));
+
+    // the FIN alone on the new window's first byte
+    scene = "window shrink, FIN after the edge data";
+    seg(13, r + RCV_WND, 32'h0005_1001, 16'd1000, F_ACK | F_FIN);
+    want_vd(0, r + RCV_WND + 1);
     want_state(13, `MTOE_ST_CLOSE_WAIT);
     check(pub(tcp_rcv_lim, 13) == r + RCV_WND + 11, $sformatf(
-          "edge %h, expected %h", pub(tcp_rcv_lim, 13), r + RCV_WND + 11));
+          "edge %h after the FIN, expected %h", pub(tcp_rcv_lim, 13), r + RCV_WND + 11));
 
     // Delivery trims at the edge, but if data ever came past it the
     // remainder is negative and the host's window of 100 applies
@@ -1120,6 +1148,235 @@ module tb;
     want_state(15, `MTOE_ST_CLOSED);
     want_tcmds({`MTOE_TCMD_CLEAR});
     check(o_close == 1, "TIME-WAIT expiry closes the buffer");
+  endtask
+
+  // Simultaneous open, FIN again in TIME-WAIT, old ACKs, the FIN on the
+  // window edge and data in FIN-WAIT-2
+  task automatic protocol_fixes();
+    logic [31:0] iss;
+    logic [31:0] irs;
+    logic [31:0] r;
+    logic [31:0] u;
+    logic [ 3:0] ops[$];
+
+    // SYN in SYN-SENT: SYN-RECEIVED, options agreed, SYN-ACK after the rebuild
+    scene = "simultaneous open";
+    iss = 32'h0011_1000;
+    irs = 32'h0012_2000;
+    write_prm(19, 6'h08, {10'd0, 1'b1, 1'b1, 4'(WS_OURS), 16'd1460});
+    write_prm(19, 6'h09, RCV_WND);
+    set_snd_nxt(19, iss);
+    host(`MTOE_HEV_OPEN, 19, iss);
+    set_snd_nxt(19, iss + 1);
+    clear_obs();
+    put_seg(19, irs, 0, 16'd1200, F_SYN, 0, 1, 32'd500, 0, 0, 0, 1, 4'(WS_PEER), 1, 16'd1400);
+    settle();
+    want_state(19, `MTOE_ST_SYN_RECEIVED);
+    want_ctl(`MTOE_CTL_SYNACK);
+    check(o_synrcv == 1 && o_synrcv_ts && o_synrcv_ws, "SYN-ACK rebuild with both options");
+    check(o_est == 0, "no est pulse in SYN-RECEIVED");
+    want_tcmds({`MTOE_TCMD_RTO_RESTART}, {iss});
+    want_no_drop();
+    want_vd(0, irs + 1);
+    want_exc({change_record(19, `MTOE_ST_SYN_SENT, `MTOE_ST_SYN_RECEIVED)});
+    check(pub(tcp_rcv_nxt, 19) == irs + 1, "RCV.NXT after the SYN");
+    check(pub(tcp_ts_recent, 19) == 32'd500, "TS.Recent from the SYN");
+    check(pub(tcp_snd_lim, 19) == iss + 1200, "window of the SYN, unscaled");
+
+    scene = "SYN again in SYN-RECEIVED";
+    clear_obs();
+    put_seg(19, irs, 0, 16'd1200, F_SYN, 0, 1, 32'd501, 0, 0, 0, 1, 4'(WS_PEER), 1, 16'd1400);
+    settle();
+    want_state(19, `MTOE_ST_SYN_RECEIVED);
+    want_ctl(`MTOE_CTL_SYNACK);
+    want_drop(`MTOE_DROP_SEQ_WINDOW);
+    check(o_synrcv == 0, "no second rebuild");
+
+    scene = "RTO in SYN-RECEIVED";
+    timer(`MTOE_TEV_RTO, 19);
+    want_ctl(`MTOE_CTL_SYNACK);
+    want_tcmds({`MTOE_TCMD_RTO_BACKOFF});
+    want_state(19, `MTOE_ST_SYN_RECEIVED);
+
+    scene = "ACK beyond SND.NXT in SYN-RECEIVED";
+    seg(19, irs + 1, iss + 2, 16'd1200, F_ACK, 0, 1, 502);
+    want_ctl(`MTOE_CTL_SYNACK);
+    want_drop(`MTOE_DROP_ACK_INVALID);
+    want_state(19, `MTOE_ST_SYN_RECEIVED);
+
+    // the ACK's window is scaled, as in every segment after the SYN
+    scene = "ACK of our SYN";
+    seg(19, irs + 1, iss + 1, 16'd2000, F_ACK, 0, 1, 503);
+    want_state(19, `MTOE_ST_ESTABLISHED);
+    check(o_est == 1 && o_est_ts && o_est_ws, "est pulse with both options");
+    want_no_ctl();
+    want_no_drop();
+    want_tcmds({`MTOE_TCMD_RTO_STOP, `MTOE_TCMD_RTT_ACK, `MTOE_TCMD_KEEPALIVE}, {
+               iss + 1, iss + 1, 0});
+    check(pub(tcp_snd_una, 19) == iss + 1, "SND.UNA after the handshake");
+    check(pub(tcp_snd_lim, 19) == iss + 1 + (2000 << WS_PEER), $sformatf(
+          "send limit %h, expected %h", pub(tcp_snd_lim, 19), iss + 1 + (2000 << WS_PEER)));
+    want_exc({change_record(19, `MTOE_ST_SYN_RECEIVED, `MTOE_ST_ESTABLISHED)});
+
+    // the peer's own SYN-ACK ends the handshake too, with an unscaled window
+    scene = "simultaneous open ended by the SYN-ACK";
+    iss = 32'hFFFF_FFFF;
+    irs = 32'h0014_4000;
+    write_prm(20, 6'h08, 32'd1460);
+    write_prm(20, 6'h09, RCV_WND);
+    set_snd_nxt(20, iss);
+    host(`MTOE_HEV_OPEN, 20, iss);
+    set_snd_nxt(20, iss + 1);
+    clear_obs();
+    put_seg(20, irs, 0, 16'd1200, F_SYN, 0, 1, 32'd600, 0, 0, 0, 1, 4'(WS_PEER));
+    settle();
+    want_state(20, `MTOE_ST_SYN_RECEIVED);
+    check(o_synrcv == 1 && !o_synrcv_ts && !o_synrcv_ws, "options not requested, none agreed");
+    seg(20, irs, iss + 1, 16'd3000, F_SYN | F_ACK);
+    want_state(20, `MTOE_ST_ESTABLISHED);
+    want_ctl(`MTOE_CTL_ACK);
+    want_no_drop();
+    check(o_est == 1 && !o_est_ts && !o_est_ws, "est pulse without options");
+    check(pub(tcp_snd_lim, 20) == iss + 1 + 3000, "window of the SYN-ACK, unscaled");
+    check(pub(tcp_rcv_nxt, 20) == irs + 1, "RCV.NXT kept");
+
+    scene = "SYN-ACK once established";
+    seg(20, irs, iss + 1, 16'd3000, F_SYN | F_ACK);
+    want_ctl(`MTOE_CTL_ACK);
+    want_drop(`MTOE_DROP_SEQ_WINDOW);
+    want_state(20, `MTOE_ST_ESTABLISHED);
+
+    scene = "SYN-ACK without our SYN acknowledged";
+    iss = 32'h0015_1000;
+    irs = 32'h0016_2000;
+    write_prm(21, 6'h09, RCV_WND);
+    set_snd_nxt(21, iss);
+    host(`MTOE_HEV_OPEN, 21, iss);
+    set_snd_nxt(21, iss + 1);
+    seg(21, irs, 0, 16'd1200, F_SYN);
+    want_state(21, `MTOE_ST_SYN_RECEIVED);
+    seg(21, irs, iss, 16'd1200, F_SYN | F_ACK);
+    want_ctl(`MTOE_CTL_RST, iss, 1);
+    want_drop(`MTOE_DROP_ACK_INVALID);
+    want_state(21, `MTOE_ST_SYN_RECEIVED);
+    seg(21, irs + 1, iss + 1, 16'd1200, F_SYN | F_ACK);
+    want_drop(`MTOE_DROP_SYN_CHALLENGE);
+    want_state(21, `MTOE_ST_SYN_RECEIVED);
+
+    // The peer's FIN again in TIME-WAIT is acknowledged and restarts 2 MSL
+    scene = "FIN again in TIME-WAIT";
+    establish(22, 32'h0017_1000, 32'h0018_2000, 1);
+    r = 32'h0018_2001;
+    host(`MTOE_HEV_CLOSE, 22, 0);
+    set_snd_nxt(22, 32'h0017_1002);
+    seg(22, r, 32'h0017_1002, 16'd1000, F_ACK | F_FIN, 30, 1, 101, 1, r, r + 30);
+    want_state(22, `MTOE_ST_TIME_WAIT);
+    want_vd(1, r + 31);
+    seg(22, r + 30, 32'h0017_1002, 16'd1000, F_ACK | F_FIN, 0, 1, 102);
+    want_state(22, `MTOE_ST_TIME_WAIT);
+    want_ctl(`MTOE_CTL_ACK);
+    want_no_drop();
+    want_tcmds({`MTOE_TCMD_TIME_WAIT});
+    check(o_exc.size() == 0, "no state change");
+    seg(22, r, 32'h0017_1002, 16'd1000, F_ACK | F_FIN, 30, 1, 103);
+    want_ctl(`MTOE_CTL_ACK);
+    want_no_drop();
+    want_tcmds({`MTOE_TCMD_TIME_WAIT});
+    check(pub(tcp_rcv_nxt, 22) == r + 31, "RCV.NXT kept in TIME-WAIT");
+
+    scene = "other old segments in TIME-WAIT";
+    seg(22, r + 29, 32'h0017_1002, 16'd1000, F_ACK | F_FIN, 0, 1, 104);
+    want_ctl(`MTOE_CTL_ACK);
+    want_drop(`MTOE_DROP_SEQ_WINDOW);
+    want_no_tcmds();
+    seg(22, r + 30, 32'h0017_1002, 16'd1000, F_ACK, 0, 1, 105);
+    want_ctl(`MTOE_CTL_ACK);
+    want_drop(`MTOE_DROP_SEQ_WINDOW);
+    want_no_tcmds();
+    seg(22, r + 30, 32'h0017_1002, 16'd1000, F_ACK | F_FIN, 0, 1, 50);
+    want_drop(`MTOE_DROP_PAWS);
+    want_no_tcmds();
+    timer(`MTOE_TEV_TIME_WAIT, 22);
+    want_state(22, `MTOE_ST_CLOSED);
+
+    // Old ACKs draw a challenge ACK within the budget (RFC 5961 sections 5.2 and 7)
+    scene = "ACK older than MAX.SND.WND";
+    establish(23, 32'h0019_1000, 32'h001A_2000, 0);
+    r = 32'h001A_2001;
+    u = 32'h0019_1001;
+    set_snd_nxt(23, u + 5000);
+    seg(23, r, u + 4000, 16'd1000, F_ACK, 0);
+    u = u + 4000;
+    ts_now = ts_now + 32'd2000;
+    for (int i = 0; i < 4; i++) begin
+      seg(23, r, u - 1001, 16'd1000, F_ACK);
+      want_drop(`MTOE_DROP_ACK_INVALID);
+      if (i < 3) want_ctl(`MTOE_CTL_CHALLENGE);
+      else want_no_ctl();
+      want_no_tcmds();
+      check(pub(tcp_snd_una, 23) == u, "old ACK moved SND.UNA");
+    end
+    seg(23, r, u - 1000, 16'd1000, F_ACK);
+    want_no_drop();
+    want_no_ctl();
+    ts_now = ts_now + 32'd2000;
+    seg(23, r, u - 32'h4000_0000, 16'd1000, F_ACK);
+    want_drop(`MTOE_DROP_ACK_INVALID);
+    want_ctl(`MTOE_CTL_CHALLENGE);
+
+    // The FIN takes a sequence number, so it must fall inside the window
+    scene = "FIN on the last byte of the window";
+    establish(24, 32'h001B_1000, 32'h001C_2000, 0);
+    r = 32'h001C_2001;
+    seg(24, r, 32'h001B_1001, 16'd1000, F_ACK | F_FIN, RCV_WND - 1, 0, 0, 1, r, r + RCV_WND - 1);
+    want_vd(1, r + RCV_WND);
+    want_state(24, `MTOE_ST_CLOSE_WAIT);
+    want_ctl(`MTOE_CTL_ACK);
+
+    scene = "FIN one past the window";
+    establish(25, 32'h001D_1000, 32'h001E_2000, 0);
+    r = 32'h001E_2001;
+    seg(25, r, 32'h001D_1001, 16'd1000, F_ACK | F_FIN, RCV_WND, 0, 0, 1, r, r + RCV_WND);
+    want_vd(1, r + RCV_WND);
+    want_state(25, `MTOE_ST_ESTABLISHED);
+    want_ctl(`MTOE_CTL_ACK);
+    want_no_drop();
+    want_tcmds({`MTOE_TCMD_KEEPALIVE});
+    check(pub(tcp_rcv_lim, 25) == r + 2 * RCV_WND, "window reopened after the data");
+    seg(25, r + RCV_WND, 32'h001D_1001, 16'd1000, F_ACK | F_FIN);
+    want_vd(0, r + RCV_WND + 1);
+    want_state(25, `MTOE_ST_CLOSE_WAIT);
+
+    scene = "FIN past data trimmed at the edge";
+    establish(26, 32'h001F_1000, 32'h0020_2000, 0);
+    r = 32'h0020_2001;
+    seg(26, r, 32'h001F_1001, 16'd1000, F_ACK | F_FIN, RCV_WND + 5, 0, 0, 1, r, r + RCV_WND);
+    want_vd(1, r + RCV_WND);
+    want_state(26, `MTOE_ST_ESTABLISHED);
+    want_ctl(`MTOE_CTL_ACK);
+
+    // Data in FIN-WAIT-2 restarts the FIN-WAIT-2 timeout
+    scene = "data in FIN-WAIT-2";
+    establish(27, 32'h0021_1000, 32'h0022_2000, 0);
+    r = 32'h0022_2001;
+    host(`MTOE_HEV_CLOSE, 27, 0);
+    set_snd_nxt(27, 32'h0021_1002);
+    seg(27, r, 32'h0021_1002, 16'd1000, F_ACK);
+    want_state(27, `MTOE_ST_FIN_WAIT_2);
+    seg(27, r, 32'h0021_1002, 16'd1000, F_ACK, 40, 0, 0, 1, r, r + 40);
+    want_vd(1, r + 40);
+    want_state(27, `MTOE_ST_FIN_WAIT_2);
+    want_tcmds({`MTOE_TCMD_DELACK_ARM, `MTOE_TCMD_TIME_WAIT}, {r + 40, 0});
+    seg(27, r + 40, 32'h0021_1002, 16'd1000, F_ACK, 40, 0, 0, 1, r + 40, r + 80);
+    want_ctl(`MTOE_CTL_ACK);
+    want_tcmds({`MTOE_TCMD_TIME_WAIT});
+    seg(27, r + 100, 32'h0021_1002, 16'd1000, F_ACK, 40);
+    want_drop(`MTOE_DROP_OUT_OF_ORDER);
+    want_no_tcmds();
+    seg(27, r + 80, 32'h0021_1002, 16'd1000, F_ACK);
+    want_no_tcmds();
+    timer(`MTOE_TEV_TIME_WAIT, 27);
+    want_state(27, `MTOE_ST_CLOSED);
   endtask
 
   // The keepalive restarts on every acceptable segment and on its own expiry,
