@@ -374,19 +374,24 @@ module mtoe_rx_tcp #(
   wire [SEQ_W-1:0] wl1_minus_seq = f_snd_wl1 - f_seq;
   wire [SEQ_W-1:0] wl2_minus_ack = f_snd_wl2 - f_ack;
   wire [SEQ_W-1:0] fin_minus_una = f_fin_end - f_snd_una;
+  wire [SEQ_W-1:0] seq_minus_end = f_seq - f_rcv_nxt - f_rcv_wnd;
+  wire [SEQ_W-1:0] last_minus_end = f_seq_last - f_rcv_nxt - f_rcv_wnd;
+  wire [SEQ_W-1:0] ack_minus_floor = f_ack - f_snd_una + f_max_snd_wnd;
+  wire [SEQ_W-1:0] f_wnd_scaled = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, f_wnd} << f_snd_scale;
 
   reg d_seq_eq_rcv;
   reg d_seq_ge_rcv;
   reg d_seq_before_rcv;
   reg d_last_before_rcv;
   reg d_last_ge_rcv;
-  reg [SEQ_W-1:0] d_win_end;
+  reg d_seq_lt_win;
+  reg d_last_lt_win;
   reg d_rcv_wnd_zero;
   reg d_ack_gt_una;
   reg d_ack_eq_una;
   reg d_ack_gt_nxt;
   reg d_ack_eq_nxt;
-  reg [SEQ_W-1:0] d_una_floor;
+  reg d_ack_lt_floor;
   reg d_ack_ge_recover;
   reg d_ack_eq_fin;
   reg d_una_is_fin;
@@ -398,6 +403,8 @@ module mtoe_rx_tcp #(
   reg d_dseq_eq_rcv;
   reg d_fin_at_dend;
   reg [SEQ_W-1:0] d_wnd_scaled;
+  reg d_wnd_same;
+  reg d_wnd_above_max;
   reg [SEQ_W-1:0] d_seq_next;
   reg [SEQ_W-1:0] d_rcv_nxt_next;
   reg [SEQ_W-1:0] d_deliv_end_next;
@@ -416,13 +423,14 @@ module mtoe_rx_tcp #(
     d_seq_before_rcv  <= (seq_minus_rcv == {SEQ_W{1'b1}});
     d_last_before_rcv <= (last_minus_rcv == {SEQ_W{1'b1}});
     d_last_ge_rcv     <= !last_minus_rcv[SEQ_W-1];
-    d_win_end         <= f_rcv_nxt + f_rcv_wnd;
+    d_seq_lt_win      <= seq_minus_end[SEQ_W-1];
+    d_last_lt_win     <= last_minus_end[SEQ_W-1];
     d_rcv_wnd_zero    <= (f_rcv_wnd == {SEQ_W{1'b0}});
     d_ack_gt_una      <= !ack_minus_una[SEQ_W-1] && (ack_minus_una != {SEQ_W{1'b0}});
     d_ack_eq_una      <= (f_ack == f_snd_una);
     d_ack_gt_nxt      <= !ack_minus_nxt[SEQ_W-1] && (ack_minus_nxt != {SEQ_W{1'b0}});
     d_ack_eq_nxt      <= (f_ack == f_snd_nxt);
-    d_una_floor       <= f_snd_una - f_max_snd_wnd;
+    d_ack_lt_floor    <= ack_minus_floor[SEQ_W-1];
     d_ack_ge_recover  <= !ack_minus_recover[SEQ_W-1];
     d_ack_eq_fin      <= (f_ack == f_fin_end);
     d_una_is_fin      <= (fin_minus_una == {{(SEQ_W - 1) {1'b0}}, 1'b1});
@@ -433,7 +441,9 @@ module mtoe_rx_tcp #(
     d_wl2_le_ack      <= wl2_minus_ack[SEQ_W-1] || (wl2_minus_ack == {SEQ_W{1'b0}});
     d_dseq_eq_rcv     <= (f_deliv_seq == f_rcv_nxt);
     d_fin_at_dend     <= (f_deliv_end == f_seq_end);
-    d_wnd_scaled      <= {{(SEQ_W - `MTOE_WND_W) {1'b0}}, f_wnd} << f_snd_scale;
+    d_wnd_scaled      <= f_wnd_scaled;
+    d_wnd_same        <= (f_wnd_scaled == f_snd_wnd);
+    d_wnd_above_max   <= (f_wnd_scaled > f_max_snd_wnd);
     d_seq_next        <= f_seq + 1'b1;
     d_rcv_nxt_next    <= f_rcv_nxt + 1'b1;
     d_deliv_end_next  <= f_deliv_end + 1'b1;
@@ -470,13 +480,13 @@ module mtoe_rx_tcp #(
   // Compared in the decode stage only
   wire [SEQ_W-1:0] d_deliv_seq;
   wire [SEQ_W-1:0] d_seq_end;
+  wire [SEQ_W-1:0] d_seq_last;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SEQ_W-1:0] d_deliv_end;
   wire [`MTOE_HEV_W-1:0] d_hev_op;
   wire [31:0] d_hev_data;
   wire [`MTOE_TEV_W-1:0] d_tev_kind;
   wire d_tev_limit;
-  wire [SEQ_W-1:0] d_seq_last;
   wire [SEQ_W-1:0] d_snd_nxt;
   assign {d_kind,
           d_session,
@@ -642,14 +652,14 @@ module mtoe_rx_tcp #(
       .seq_before_rcv (d_seq_before_rcv),
       .last_before_rcv(d_last_before_rcv),
       .last_ge_rcv    (d_last_ge_rcv),
-      .win_end        (d_win_end),
-      .seq_last       (d_seq_last),
+      .seq_lt_win     (d_seq_lt_win),
+      .last_lt_win    (d_last_lt_win),
       .rcv_wnd_zero   (d_rcv_wnd_zero),
       .ack_gt_una     (d_ack_gt_una),
       .ack_eq_una     (d_ack_eq_una),
       .ack_gt_nxt     (d_ack_gt_nxt),
       .ack_eq_nxt     (d_ack_eq_nxt),
-      .una_floor      (d_una_floor),
+      .ack_lt_floor   (d_ack_lt_floor),
       .ack_ge_recover (d_ack_ge_recover),
       .ack_eq_fin     (d_ack_eq_fin),
       .una_is_fin     (d_una_is_fin),
@@ -661,6 +671,8 @@ module mtoe_rx_tcp #(
       .dseq_eq_rcv    (d_dseq_eq_rcv),
       .fin_at_dend    (d_fin_at_dend),
       .wnd_scaled     (d_wnd_scaled),
+      .wnd_same       (d_wnd_same),
+      .wnd_above_max  (d_wnd_above_max),
       .seq_next       (d_seq_next),
       .rcv_nxt_next   (d_rcv_nxt_next),
       .deliv_end_next (d_deliv_end_next),

@@ -64,14 +64,14 @@ module mtoe_rx_tcp_decide #(
     input wire                   seq_before_rcv,
     input wire                   last_before_rcv,
     input wire                   last_ge_rcv,
-    input wire [`MTOE_SEQ_W-1:0] win_end,
-    input wire [`MTOE_SEQ_W-1:0] seq_last,
+    input wire                   seq_lt_win,
+    input wire                   last_lt_win,
     input wire                   rcv_wnd_zero,
     input wire                   ack_gt_una,
     input wire                   ack_eq_una,
     input wire                   ack_gt_nxt,
     input wire                   ack_eq_nxt,
-    input wire [`MTOE_SEQ_W-1:0] una_floor,
+    input wire                   ack_lt_floor,
     input wire                   ack_ge_recover,
     input wire                   ack_eq_fin,
     input wire                   una_is_fin,
@@ -83,6 +83,8 @@ module mtoe_rx_tcp_decide #(
     input wire                   dseq_eq_rcv,
     input wire                   fin_at_dend,
     input wire [`MTOE_SEQ_W-1:0] wnd_scaled,
+    input wire                   wnd_same,
+    input wire                   wnd_above_max,
     input wire [`MTOE_SEQ_W-1:0] seq_next,
     input wire [`MTOE_SEQ_W-1:0] rcv_nxt_next,
     input wire [`MTOE_SEQ_W-1:0] deliv_end_next,
@@ -100,38 +102,38 @@ module mtoe_rx_tcp_decide #(
     input wire                      chack_ok,
 
     // New session word
-    output reg [ `MTOE_STATE_W-1:0] n_state,
-    output reg [   `MTOE_SEQ_W-1:0] n_snd_una,
-    output reg [   `MTOE_SEQ_W-1:0] n_snd_wnd,
-    output reg [   `MTOE_SEQ_W-1:0] n_snd_wl1,
-    output reg [   `MTOE_SEQ_W-1:0] n_snd_wl2,
-    output reg [   `MTOE_SEQ_W-1:0] n_max_snd_wnd,
-    output reg [   `MTOE_SEQ_W-1:0] n_rcv_nxt,
-    output reg [   `MTOE_SEQ_W-1:0] n_rcv_wnd,
-    output reg [   `MTOE_SEQ_W-1:0] n_rcv_wnd_cfg,
-    output reg [    `MTOE_TS_W-1:0] n_ts_recent,
-    output reg [   `MTOE_SEQ_W-1:0] n_recover,
-    output reg [   `MTOE_SEQ_W-1:0] n_fin_end,
-    output reg [   `MTOE_MSS_W-1:0] n_peer_mss,
-    output reg [`MTOE_WSCALE_W-1:0] n_snd_scale,
-    output reg [`MTOE_WSCALE_W-1:0] n_rcv_scale,
-    output reg                      n_ts_ok,
-    output reg                      n_ws_ok,
-    output reg                      n_req_ts,
-    output reg                      n_req_ws,
-    output reg                      n_recovering,
-    output reg [               1:0] n_dup_count,
-    output reg                      n_ack_owed,
+    output reg  [ `MTOE_STATE_W-1:0] n_state,
+    output wire [   `MTOE_SEQ_W-1:0] n_snd_una,
+    output wire [   `MTOE_SEQ_W-1:0] n_snd_wnd,
+    output wire [   `MTOE_SEQ_W-1:0] n_snd_wl1,
+    output wire [   `MTOE_SEQ_W-1:0] n_snd_wl2,
+    output wire [   `MTOE_SEQ_W-1:0] n_max_snd_wnd,
+    output wire [   `MTOE_SEQ_W-1:0] n_rcv_nxt,
+    output wire [   `MTOE_SEQ_W-1:0] n_rcv_wnd,
+    output wire [   `MTOE_SEQ_W-1:0] n_rcv_wnd_cfg,
+    output wire [    `MTOE_TS_W-1:0] n_ts_recent,
+    output wire [   `MTOE_SEQ_W-1:0] n_recover,
+    output wire [   `MTOE_SEQ_W-1:0] n_fin_end,
+    output wire [   `MTOE_MSS_W-1:0] n_peer_mss,
+    output reg  [`MTOE_WSCALE_W-1:0] n_snd_scale,
+    output reg  [`MTOE_WSCALE_W-1:0] n_rcv_scale,
+    output reg                       n_ts_ok,
+    output reg                       n_ws_ok,
+    output reg                       n_req_ts,
+    output reg                       n_req_ws,
+    output reg                       n_recovering,
+    output reg  [               1:0] n_dup_count,
+    output reg                       n_ack_owed,
 
     // Requests
     output reg                                vd_valid,
     output reg                                vd_good,
     output reg                                ctl_valid,
     output reg  [            `MTOE_CTL_W-1:0] ctl_kind,
-    output reg  [            `MTOE_SEQ_W-1:0] ctl_seq,
+    output wire [            `MTOE_SEQ_W-1:0] ctl_seq,
     output reg                                rtx_valid,
     output reg  [            `MTOE_RTX_W-1:0] rtx_kind,
-    output reg  [            `MTOE_SEQ_W-1:0] rtx_una,
+    output wire [            `MTOE_SEQ_W-1:0] rtx_una,
     output reg                                reclaim,
     output reg                                buf_close,
     output reg                                est_valid,
@@ -146,7 +148,7 @@ module mtoe_rx_tcp_decide #(
     output wire [          TCMD_SLOTS*32-1:0] tcmd_value,
     output reg                                exc_valid,
     output reg  [       `MTOE_EXC_CODE_W-1:0] exc_code,
-    output reg  [       `MTOE_EXC_DATA_W-1:0] exc_data
+    output wire [       `MTOE_EXC_DATA_W-1:0] exc_data
 );
 
   localparam SEQ_W = `MTOE_SEQ_W;
@@ -175,19 +177,9 @@ module mtoe_rx_tcp_decide #(
                      (state == `MTOE_ST_LAST_ACK);
   wire st_synced = !st_closed && !st_syn_sent;
 
-  // Compares that need the decode-stage sums
-  wire [SEQ_W-1:0] seq_to_end = seq - win_end;
-  wire [SEQ_W-1:0] last_to_end = seq_last - win_end;
-  wire [SEQ_W-1:0] ack_to_floor = ack - una_floor;
-  wire seq_lt_win = seq_to_end[SEQ_W-1];
-  wire last_lt_win = last_to_end[SEQ_W-1];
-  wire ack_lt_floor = ack_to_floor[SEQ_W-1];
-  wire wnd_same = (wnd_scaled == snd_wnd);
-  wire wnd_above_max = (wnd_scaled > max_snd_wnd);
-
   // Receive window after RCV.NXT moves: the host's window or what is left
-  // up to the old right edge, whichever is larger. A FIN taken just past the
-  // edge leaves a negative remainder, which must count as short.
+  // up to the old right edge, whichever is larger. Data past the edge, which
+  // delivery never sends, leaves a negative remainder that counts as short.
   wire data_short = wnd_data[SEQ_W-1] || (wnd_data < rcv_wnd_cfg);
   wire data_fin_short = wnd_data_fin[SEQ_W-1] || (wnd_data_fin < rcv_wnd_cfg);
   wire [SEQ_W-1:0] rcv_wnd_after_data = data_short ? rcv_wnd_cfg : wnd_data;
@@ -227,7 +219,45 @@ module mtoe_rx_tcp_decide #(
   reg long_restart;
   reg [BASE_SLOTS-1:0] base_tcmd_valid;
   reg [BASE_SLOTS*TCMD_W-1:0] base_tcmd_op;
-  reg [BASE_SLOTS*VALUE_W-1:0] base_tcmd_value;
+  wire [BASE_SLOTS*VALUE_W-1:0] base_tcmd_value;
+
+  // Sources of the wide fields. The rules below only pick a source, and each
+  // field is muxed once after them: assigning the fields inside the nested
+  // rules costs a 32-bit mux at every level of nesting.
+  reg una_from_ack;
+  reg una_from_isn;
+  reg wnd_from_seg;
+  reg wnd_from_scaled;
+  reg wl1_from_seq;
+  reg wl2_from_ack;
+  reg max_from_wnd;
+  reg rcv_from_syn;
+  reg rcv_from_data;
+  reg rcv_from_data_fin;
+  reg rcv_from_fin;
+  reg rwnd_from_data;
+  reg rwnd_from_data_fin;
+  reg rwnd_from_fin;
+  reg rwnd_from_prm;
+  reg rwnd_from_host;
+  reg cfg_from_prm;
+  reg cfg_from_host;
+  reg ts_from_seg;
+  reg recover_from_nxt;
+  reg fin_end_from_nxt;
+  reg mss_from_seg;
+  reg mss_from_default;
+  reg ctl_seq_from_ack;
+  reg ctl_seq_from_nxt;
+  reg rtx_una_from_ack;
+  reg value0_ack;
+  reg value0_isn;
+  reg value0_una;
+  reg value1_ack;
+  reg value1_isn;
+  reg value2_deliv;
+  reg exc_from_seq;
+  reg exc_from_una;
   reg long_tcmd_valid;
   reg [TCMD_W-1:0] long_tcmd_op;
 
@@ -237,62 +267,81 @@ module mtoe_rx_tcp_decide #(
 
   always @* begin
     // keep the word unless a rule changes it
-    n_state         = state;
-    n_snd_una       = snd_una;
-    n_snd_wnd       = snd_wnd;
-    n_snd_wl1       = snd_wl1;
-    n_snd_wl2       = snd_wl2;
-    n_max_snd_wnd   = max_snd_wnd;
-    n_rcv_nxt       = rcv_nxt;
-    n_rcv_wnd       = rcv_wnd;
-    n_rcv_wnd_cfg   = rcv_wnd_cfg;
-    n_ts_recent     = ts_recent;
-    n_recover       = recover;
-    n_fin_end       = fin_end;
-    n_peer_mss      = peer_mss;
-    n_snd_scale     = snd_scale;
-    n_rcv_scale     = rcv_scale;
-    n_ts_ok         = ts_ok;
-    n_ws_ok         = ws_ok;
-    n_req_ts        = req_ts;
-    n_req_ws        = req_ws;
-    n_recovering    = recovering;
-    n_dup_count     = dup_count;
-    n_ack_owed      = ack_owed;
+    n_state            = state;
+    n_snd_scale        = snd_scale;
+    n_rcv_scale        = rcv_scale;
+    n_ts_ok            = ts_ok;
+    n_ws_ok            = ws_ok;
+    n_req_ts           = req_ts;
+    n_req_ws           = req_ws;
+    n_recovering       = recovering;
+    n_dup_count        = dup_count;
+    n_ack_owed         = ack_owed;
 
-    vd_valid        = 1'b0;
-    vd_good         = 1'b0;
-    ctl_valid       = 1'b0;
-    ctl_kind        = `MTOE_CTL_NONE;
-    ctl_seq         = {SEQ_W{1'b0}};
-    rtx_valid       = 1'b0;
-    rtx_kind        = `MTOE_RTX_FAST;
-    rtx_una         = snd_una;
-    reclaim         = 1'b0;
-    buf_close       = 1'b0;
-    est_valid       = 1'b0;
-    synrcv_valid    = 1'b0;
-    hev_done        = 1'b0;
-    hev_refuse      = `MTOE_REFUSE_NONE;
-    drop_valid      = 1'b0;
-    drop_reason     = `MTOE_DROP_NONE;
-    chack_use       = 1'b0;
-    base_tcmd_valid = 3'b000;
-    base_tcmd_op    = {3 * TCMD_W{1'b0}};
-    base_tcmd_value = {3 * VALUE_W{1'b0}};
-    exc_valid       = 1'b0;
-    exc_code        = `MTOE_EXC_PEER_RST;
-    exc_data        = {`MTOE_EXC_DATA_W{1'b0}};
+    vd_valid           = 1'b0;
+    vd_good            = 1'b0;
+    ctl_valid          = 1'b0;
+    ctl_kind           = `MTOE_CTL_NONE;
+    rtx_valid          = 1'b0;
+    rtx_kind           = `MTOE_RTX_FAST;
+    reclaim            = 1'b0;
+    buf_close          = 1'b0;
+    est_valid          = 1'b0;
+    synrcv_valid       = 1'b0;
+    hev_done           = 1'b0;
+    hev_refuse         = `MTOE_REFUSE_NONE;
+    drop_valid         = 1'b0;
+    drop_reason        = `MTOE_DROP_NONE;
+    chack_use          = 1'b0;
+    base_tcmd_valid    = 3'b000;
+    base_tcmd_op       = {3 * TCMD_W{1'b0}};
+    exc_valid          = 1'b0;
+    exc_code           = `MTOE_EXC_PEER_RST;
 
-    mid_state       = state;
-    fin_acked       = 1'b0;
-    text_ok         = 1'b0;
-    text_bad        = 1'b0;
-    fin_take        = 1'b0;
-    want_challenge  = 1'b0;
-    conn_reset      = 1'b0;
-    keepalive_rearm = 1'b0;
-    long_restart    = 1'b0;
+    una_from_ack       = 1'b0;
+    una_from_isn       = 1'b0;
+    wnd_from_seg       = 1'b0;
+    wnd_from_scaled    = 1'b0;
+    wl1_from_seq       = 1'b0;
+    wl2_from_ack       = 1'b0;
+    max_from_wnd       = 1'b0;
+    rcv_from_syn       = 1'b0;
+    rcv_from_data      = 1'b0;
+    rcv_from_data_fin  = 1'b0;
+    rcv_from_fin       = 1'b0;
+    rwnd_from_data     = 1'b0;
+    rwnd_from_data_fin = 1'b0;
+    rwnd_from_fin      = 1'b0;
+    rwnd_from_prm      = 1'b0;
+    rwnd_from_host     = 1'b0;
+    cfg_from_prm       = 1'b0;
+    cfg_from_host      = 1'b0;
+    ts_from_seg        = 1'b0;
+    recover_from_nxt   = 1'b0;
+    fin_end_from_nxt   = 1'b0;
+    mss_from_seg       = 1'b0;
+    mss_from_default   = 1'b0;
+    ctl_seq_from_ack   = 1'b0;
+    ctl_seq_from_nxt   = 1'b0;
+    rtx_una_from_ack   = 1'b0;
+    value0_ack         = 1'b0;
+    value0_isn         = 1'b0;
+    value0_una         = 1'b0;
+    value1_ack         = 1'b0;
+    value1_isn         = 1'b0;
+    value2_deliv       = 1'b0;
+    exc_from_seq       = 1'b0;
+    exc_from_una       = 1'b0;
+
+    mid_state          = state;
+    fin_acked          = 1'b0;
+    text_ok            = 1'b0;
+    text_bad           = 1'b0;
+    fin_take           = 1'b0;
+    want_challenge     = 1'b0;
+    conn_reset         = 1'b0;
+    keepalive_rearm    = 1'b0;
+    long_restart       = 1'b0;
 
     case (kind)
       EV_SEG: begin
@@ -304,9 +353,9 @@ module mtoe_rx_tcp_decide #(
           // handshake reply
           if (ack_flag && !syn_ack_ok) begin
             if (!rst_flag) begin
-              ctl_valid = 1'b1;
-              ctl_kind  = `MTOE_CTL_RST;
-              ctl_seq   = ack;
+              ctl_valid        = 1'b1;
+              ctl_kind         = `MTOE_CTL_RST;
+              ctl_seq_from_ack = 1'b1;
             end
             drop_valid  = 1'b1;
             drop_reason = `MTOE_DROP_ACK_INVALID;
@@ -321,44 +370,46 @@ module mtoe_rx_tcp_decide #(
             drop_valid  = 1'b1;
             drop_reason = `MTOE_DROP_STATE;
           end else begin
-            n_rcv_nxt    = seq_next;
+            // TS.Recent is still zero from OPEN
+            rcv_from_syn = 1'b1;
             n_ts_ok      = ts_agreed;
-            n_ts_recent  = ts_agreed ? tsval : {`MTOE_TS_W{1'b0}};
+            ts_from_seg  = ts_agreed;
             n_ws_ok      = ws_agreed;
             n_snd_scale  = !ws_agreed ? 4'd0 : (ws > MAX_WSCALE) ? MAX_WSCALE : ws;
             n_rcv_scale  = ws_agreed ? rcv_scale : 4'd0;
-            n_peer_mss   = mss_valid ? mss : DEFAULT_MSS;
+            mss_from_seg = 1'b1;
             n_recovering = 1'b0;
             n_dup_count  = 2'd0;
             n_ack_owed   = 1'b0;
             if (ack_flag) begin
               // the window of a SYN is never scaled
               n_state         = `MTOE_ST_ESTABLISHED;
-              n_snd_una       = ack;
-              n_snd_wnd       = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd};
-              n_max_snd_wnd   = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd};
-              n_snd_wl1       = seq;
-              n_snd_wl2       = ack;
+              una_from_ack    = 1'b1;
+              wnd_from_seg    = 1'b1;
+              max_from_wnd    = 1'b1;
+              wl1_from_seq    = 1'b1;
+              wl2_from_ack    = 1'b1;
               est_valid       = 1'b1;
               ctl_valid       = 1'b1;
               ctl_kind        = `MTOE_CTL_ACK;
               keepalive_rearm = 1'b1;
               base_tcmd_valid = 3'b011;
               base_tcmd_op    = {{TCMD_W{1'b0}}, `MTOE_TCMD_RTT_ACK, `MTOE_TCMD_RTO_STOP};
-              base_tcmd_value = {{VALUE_W{1'b0}}, ack, ack};
+              value0_ack      = 1'b1;
+              value1_ack      = 1'b1;
             end else begin
               // Simultaneous open. The SYN-ACK waits in the arbiter until the
               // SYN slot is rebuilt with the options agreed here.
               n_state         = `MTOE_ST_SYN_RECEIVED;
-              n_snd_wnd       = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd};
-              n_max_snd_wnd   = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd};
-              n_snd_wl1       = seq;
+              wnd_from_seg    = 1'b1;
+              max_from_wnd    = 1'b1;
+              wl1_from_seq    = 1'b1;
               synrcv_valid    = 1'b1;
               ctl_valid       = 1'b1;
               ctl_kind        = `MTOE_CTL_SYNACK;
               base_tcmd_valid = 3'b001;
               base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_RESTART};
-              base_tcmd_value = {{2 * VALUE_W{1'b0}}, snd_una};
+              value0_una      = 1'b1;
             end
           end
         end else if (paws_fail) begin
@@ -409,11 +460,11 @@ module mtoe_rx_tcp_decide #(
           drop_valid     = 1'b1;
           drop_reason    = `MTOE_DROP_ACK_INVALID;
         end else if ((state == `MTOE_ST_SYN_RECEIVED) && !ack_gt_una) begin
-          ctl_valid   = 1'b1;
-          ctl_kind    = `MTOE_CTL_RST;
-          ctl_seq     = ack;
-          drop_valid  = 1'b1;
-          drop_reason = `MTOE_DROP_ACK_INVALID;
+          ctl_valid        = 1'b1;
+          ctl_kind         = `MTOE_CTL_RST;
+          ctl_seq_from_ack = 1'b1;
+          drop_valid       = 1'b1;
+          drop_reason      = `MTOE_DROP_ACK_INVALID;
         end else begin
           // acceptable ACK. Any segment that gets this far shows the peer is
           // alive, out-of-order data included, so it restarts the keepalive.
@@ -428,25 +479,23 @@ module mtoe_rx_tcp_decide #(
           end
 
           // TS.Recent (RFC 7323 section 4.3)
-          if (ts_ok && ts_valid && seq_le_rcv && !ts_older) begin
-            n_ts_recent = tsval;
-          end
+          ts_from_seg = ts_ok && ts_valid && seq_le_rcv && !ts_older;
 
           // SND.UNA, duplicate ACKs and recovery
           if (ack_gt_una) begin
-            n_snd_una = ack;
+            una_from_ack = 1'b1;
             n_dup_count = 2'd0;
             reclaim = 1'b1;
             base_tcmd_valid[1:0] = 2'b11;
             base_tcmd_op[0+:TCMD_W] = ack_eq_nxt ? `MTOE_TCMD_RTO_STOP : `MTOE_TCMD_RTO_RESTART;
-            base_tcmd_value[0+:VALUE_W] = ack;
             base_tcmd_op[TCMD_W+:TCMD_W] = `MTOE_TCMD_RTT_ACK;
-            base_tcmd_value[VALUE_W+:VALUE_W] = ack;
+            value0_ack = 1'b1;
+            value1_ack = 1'b1;
             if (recovering) begin
               if (!ack_ge_recover) begin
-                rtx_valid = 1'b1;
-                rtx_kind  = `MTOE_RTX_FAST;
-                rtx_una   = ack;
+                rtx_valid        = 1'b1;
+                rtx_kind         = `MTOE_RTX_FAST;
+                rtx_una_from_ack = 1'b1;
               end else begin
                 n_recovering = 1'b0;
               end
@@ -458,29 +507,28 @@ module mtoe_rx_tcp_decide #(
             if ((dup_count == 2'd1) && !recovering) begin
               rtx_valid = 1'b1;
               rtx_kind  = `MTOE_RTX_PREFETCH;
-              rtx_una   = snd_una;
             end
             if ((dup_count == 2'd2) && !recovering) begin
-              rtx_valid    = 1'b1;
-              rtx_kind     = `MTOE_RTX_FAST;
-              rtx_una      = snd_una;
-              n_recovering = 1'b1;
-              n_recover    = snd_nxt;
+              rtx_valid        = 1'b1;
+              rtx_kind         = `MTOE_RTX_FAST;
+              n_recovering     = 1'b1;
+              recover_from_nxt = 1'b1;
             end
           end
 
           // send window (RFC 9293 section 3.10.7.4, RFC 7323 section 2.3)
           if (state == `MTOE_ST_SYN_RECEIVED) begin
             // the handshake sets the window outright, and a SYN-ACK's is never scaled
-            n_snd_wnd     = syn ? {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd} : wnd_scaled;
-            n_snd_wl1     = seq;
-            n_snd_wl2     = ack;
-            n_max_snd_wnd = n_snd_wnd;
+            wnd_from_seg    = syn;
+            wnd_from_scaled = !syn;
+            wl1_from_seq    = 1'b1;
+            wl2_from_ack    = 1'b1;
+            max_from_wnd    = 1'b1;
           end else if (wnd_update) begin
-            n_snd_wnd     = wnd_scaled;
-            n_snd_wl1     = seq;
-            n_snd_wl2     = ack;
-            n_max_snd_wnd = wnd_above_max ? wnd_scaled : max_snd_wnd;
+            wnd_from_scaled = 1'b1;
+            wl1_from_seq    = 1'b1;
+            wl2_from_ack    = 1'b1;
+            max_from_wnd    = wnd_above_max;
           end
 
           // our FIN acknowledged
@@ -497,21 +545,22 @@ module mtoe_rx_tcp_decide #(
           n_state = mid_state;
 
           if (mid_state == `MTOE_ST_CLOSED) begin
-            buf_close  = 1'b1;
-            reclaim    = 1'b0;
+            buf_close       = 1'b1;
+            reclaim         = 1'b0;
             base_tcmd_valid = 3'b001;
             base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-            base_tcmd_value = {3 * VALUE_W{1'b0}};
+            value0_ack      = 1'b0;
+            value1_ack      = 1'b0;
           end else begin
             // text
             if (has_data && ((mid_state == `MTOE_ST_ESTABLISHED) ||
                              (mid_state == `MTOE_ST_FIN_WAIT_1) ||
                              (mid_state == `MTOE_ST_FIN_WAIT_2))) begin
               if (deliv && dseq_eq_rcv) begin
-                text_ok   = 1'b1;
-                vd_good   = 1'b1;
-                n_rcv_nxt = deliv_end;
-                n_rcv_wnd = rcv_wnd_after_data;
+                text_ok        = 1'b1;
+                vd_good        = 1'b1;
+                rcv_from_data  = 1'b1;
+                rwnd_from_data = 1'b1;
               end else begin
                 text_bad    = 1'b1;
                 ctl_valid   = 1'b1;
@@ -527,11 +576,13 @@ module mtoe_rx_tcp_decide #(
                        ((mid_state == `MTOE_ST_ESTABLISHED) || (mid_state == `MTOE_ST_FIN_WAIT_1) ||
                         (mid_state == `MTOE_ST_FIN_WAIT_2));
             if (fin_take) begin
-              n_rcv_nxt  = text_ok ? deliv_end_next : rcv_nxt_next;
-              n_rcv_wnd  = text_ok ? rcv_wnd_after_data_fin : rcv_wnd_after_fin;
-              n_ack_owed = 1'b0;
-              ctl_valid  = 1'b1;
-              ctl_kind   = `MTOE_CTL_ACK;
+              rcv_from_data_fin  = text_ok;
+              rcv_from_fin       = !text_ok;
+              rwnd_from_data_fin = text_ok;
+              rwnd_from_fin      = !text_ok;
+              n_ack_owed         = 1'b0;
+              ctl_valid          = 1'b1;
+              ctl_kind           = `MTOE_CTL_ACK;
               case (mid_state)
                 `MTOE_ST_ESTABLISHED: n_state = `MTOE_ST_CLOSE_WAIT;
                 `MTOE_ST_FIN_WAIT_1:  n_state = `MTOE_ST_CLOSING;
@@ -550,20 +601,20 @@ module mtoe_rx_tcp_decide #(
                 n_ack_owed    = 1'b1;
                 base_tcmd_valid[2] = 1'b1;
                 base_tcmd_op[2*TCMD_W+:TCMD_W] = `MTOE_TCMD_DELACK_ARM;
-                base_tcmd_value[2*VALUE_W+:VALUE_W] = deliv_end;
+                value2_deliv = 1'b1;
               end
             end
           end
         end
 
         if (conn_reset) begin
-          n_state    = `MTOE_ST_CLOSED;
-          buf_close  = 1'b1;
+          n_state         = `MTOE_ST_CLOSED;
+          buf_close       = 1'b1;
           base_tcmd_valid = 3'b001;
           base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-          exc_valid  = 1'b1;
-          exc_code   = `MTOE_EXC_PEER_RST;
-          exc_data   = seq;
+          exc_valid       = 1'b1;
+          exc_code        = `MTOE_EXC_PEER_RST;
+          exc_from_seq    = 1'b1;
         end
 
         // RFC 5961 section 7 budget; the drop is counted either way
@@ -581,45 +632,33 @@ module mtoe_rx_tcp_decide #(
             if (!st_closed) begin
               hev_refuse = `MTOE_REFUSE_STATE;
             end else begin
-              // the whole word is written here
-              n_state         = `MTOE_ST_SYN_SENT;
-              n_snd_una       = hev_data;
-              n_snd_wnd       = {SEQ_W{1'b0}};
-              n_snd_wl1       = {SEQ_W{1'b0}};
-              n_snd_wl2       = {SEQ_W{1'b0}};
-              n_max_snd_wnd   = {SEQ_W{1'b0}};
-              n_rcv_nxt       = {SEQ_W{1'b0}};
-              n_rcv_wnd       = prm_rcv_wnd;
-              n_rcv_wnd_cfg   = prm_rcv_wnd;
-              n_ts_recent     = {`MTOE_TS_W{1'b0}};
-              n_recover       = {SEQ_W{1'b0}};
-              n_fin_end       = {SEQ_W{1'b0}};
-              n_peer_mss      = DEFAULT_MSS;
-              n_snd_scale     = 4'd0;
-              n_rcv_scale     = prm_wscale;
-              n_ts_ok         = 1'b0;
-              n_ws_ok         = 1'b0;
-              n_req_ts        = prm_req_ts;
-              n_req_ws        = prm_req_ws;
-              n_recovering    = 1'b0;
-              n_dup_count     = 2'd0;
-              n_ack_owed      = 1'b0;
-              ctl_valid       = 1'b1;
-              ctl_kind        = `MTOE_CTL_SYN;
-              base_tcmd_valid = 3'b011;
-              base_tcmd_op    = {{TCMD_W{1'b0}}, `MTOE_TCMD_RTO_START, `MTOE_TCMD_INIT};
-              base_tcmd_value = {{VALUE_W{1'b0}}, hev_data, hev_data};
+              // A CLOSED session's word reads as zero, so only the fields
+              // that start non-zero are written
+              n_state          = `MTOE_ST_SYN_SENT;
+              una_from_isn     = 1'b1;
+              rwnd_from_prm    = 1'b1;
+              cfg_from_prm     = 1'b1;
+              mss_from_default = 1'b1;
+              n_rcv_scale      = prm_wscale;
+              n_req_ts         = prm_req_ts;
+              n_req_ws         = prm_req_ws;
+              ctl_valid        = 1'b1;
+              ctl_kind         = `MTOE_CTL_SYN;
+              base_tcmd_valid  = 3'b011;
+              base_tcmd_op     = {{TCMD_W{1'b0}}, `MTOE_TCMD_RTO_START, `MTOE_TCMD_INIT};
+              value0_isn       = 1'b1;
+              value1_isn       = 1'b1;
             end
           end
           `MTOE_HEV_CLOSE: begin
             if ((state == `MTOE_ST_ESTABLISHED) || (state == `MTOE_ST_CLOSE_WAIT)) begin
               n_state = (state == `MTOE_ST_ESTABLISHED) ? `MTOE_ST_FIN_WAIT_1 : `MTOE_ST_LAST_ACK;
-              n_fin_end = snd_nxt_next;
+              fin_end_from_nxt = 1'b1;
               ctl_valid = 1'b1;
               ctl_kind = `MTOE_CTL_FIN;
               base_tcmd_valid = 3'b001;
               base_tcmd_op = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_START};
-              base_tcmd_value = {{2 * VALUE_W{1'b0}}, snd_una};
+              value0_una = 1'b1;
             end else if (st_syn_sent) begin
               n_state    = `MTOE_ST_CLOSED;
               buf_close  = 1'b1;
@@ -635,9 +674,9 @@ module mtoe_rx_tcp_decide #(
             end else begin
               // no RST from SYN-SENT (RFC 9293 section 3.10.5)
               if (st_synced) begin
-                ctl_valid = 1'b1;
-                ctl_kind  = `MTOE_CTL_RST;
-                ctl_seq   = snd_nxt;
+                ctl_valid        = 1'b1;
+                ctl_kind         = `MTOE_CTL_RST;
+                ctl_seq_from_nxt = 1'b1;
               end
               n_state    = `MTOE_ST_CLOSED;
               buf_close  = 1'b1;
@@ -653,8 +692,8 @@ module mtoe_rx_tcp_decide #(
               hev_refuse = `MTOE_REFUSE_STATE;
             end else begin
               // the right edge stays put, and a smaller window takes effect as RCV.NXT moves
-              n_rcv_wnd_cfg = hev_data;
-              n_rcv_wnd     = host_wnd_grows ? hev_data : rcv_wnd;
+              cfg_from_host  = 1'b1;
+              rwnd_from_host = host_wnd_grows;
               if (st_synced) begin
                 ctl_valid = 1'b1;
                 ctl_kind  = `MTOE_CTL_ACK;
@@ -673,17 +712,17 @@ module mtoe_rx_tcp_decide #(
           `MTOE_TEV_RTO: begin
             if (tev_limit && !st_closed) begin
               if (st_synced) begin
-                ctl_valid = 1'b1;
-                ctl_kind  = `MTOE_CTL_RST;
-                ctl_seq   = snd_nxt;
+                ctl_valid        = 1'b1;
+                ctl_kind         = `MTOE_CTL_RST;
+                ctl_seq_from_nxt = 1'b1;
               end
-              n_state    = `MTOE_ST_CLOSED;
-              buf_close  = 1'b1;
+              n_state         = `MTOE_ST_CLOSED;
+              buf_close       = 1'b1;
               base_tcmd_valid = 3'b001;
               base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-              exc_valid  = 1'b1;
-              exc_code   = `MTOE_EXC_RETRY_LIMIT;
-              exc_data   = snd_una;
+              exc_valid       = 1'b1;
+              exc_code        = `MTOE_EXC_RETRY_LIMIT;
+              exc_from_una    = 1'b1;
             end else if (st_syn_sent || (state == `MTOE_ST_SYN_RECEIVED)) begin
               ctl_valid  = 1'b1;
               ctl_kind   = st_syn_sent ? `MTOE_CTL_SYN : `MTOE_CTL_SYNACK;
@@ -695,15 +734,14 @@ module mtoe_rx_tcp_decide #(
               base_tcmd_valid = 3'b001;
               base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_BACKOFF};
             end else if (st_synced && outstanding) begin
-              rtx_valid       = 1'b1;
-              rtx_kind        = `MTOE_RTX_RTO;
-              rtx_una         = snd_una;
-              n_recovering    = 1'b1;
-              n_recover       = snd_nxt;
-              n_dup_count     = 2'd0;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_BACKOFF};
-              base_tcmd_value = {{2 * VALUE_W{1'b0}}, snd_una};
+              rtx_valid        = 1'b1;
+              rtx_kind         = `MTOE_RTX_RTO;
+              n_recovering     = 1'b1;
+              recover_from_nxt = 1'b1;
+              n_dup_count      = 2'd0;
+              base_tcmd_valid  = 3'b001;
+              base_tcmd_op     = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_BACKOFF};
+              value0_una       = 1'b1;
             end
           end
           `MTOE_TEV_DELACK: begin
@@ -755,5 +793,35 @@ module mtoe_rx_tcp_decide #(
       long_tcmd_valid = 1'b1;
     end
   end
+
+  // Wide fields
+  wire [SEQ_W-1:0] wnd_seg = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, wnd};
+
+  assign n_snd_una = una_from_ack ? ack : una_from_isn ? hev_data : snd_una;
+  assign n_snd_wnd = wnd_from_seg ? wnd_seg : wnd_from_scaled ? wnd_scaled : snd_wnd;
+  assign n_snd_wl1 = wl1_from_seq ? seq : snd_wl1;
+  assign n_snd_wl2 = wl2_from_ack ? ack : snd_wl2;
+  assign n_max_snd_wnd = max_from_wnd ? n_snd_wnd : max_snd_wnd;
+  assign n_rcv_nxt = rcv_from_syn ? seq_next : rcv_from_data_fin ? deliv_end_next :
+      rcv_from_fin ? rcv_nxt_next : rcv_from_data ? deliv_end : rcv_nxt;
+  assign n_rcv_wnd = rwnd_from_data_fin ? rcv_wnd_after_data_fin :
+      rwnd_from_fin ? rcv_wnd_after_fin : rwnd_from_data ? rcv_wnd_after_data :
+      rwnd_from_prm ? prm_rcv_wnd : rwnd_from_host ? hev_data : rcv_wnd;
+  assign n_rcv_wnd_cfg = cfg_from_prm ? prm_rcv_wnd : cfg_from_host ? hev_data : rcv_wnd_cfg;
+  assign n_ts_recent = ts_from_seg ? tsval : ts_recent;
+  assign n_recover = recover_from_nxt ? snd_nxt : recover;
+  assign n_fin_end = fin_end_from_nxt ? snd_nxt_next : fin_end;
+  assign n_peer_mss = mss_from_seg ? (mss_valid ? mss : DEFAULT_MSS) :
+      mss_from_default ? DEFAULT_MSS : peer_mss;
+
+  // Request values
+  assign ctl_seq = ctl_seq_from_ack ? ack : ctl_seq_from_nxt ? snd_nxt : {SEQ_W{1'b0}};
+  assign rtx_una = rtx_una_from_ack ? ack : snd_una;
+  assign base_tcmd_value = {
+    value2_deliv ? deliv_end : {VALUE_W{1'b0}},
+    value1_ack ? ack : value1_isn ? hev_data : {VALUE_W{1'b0}},
+    value0_ack ? ack : value0_isn ? hev_data : value0_una ? snd_una : {VALUE_W{1'b0}}
+  };
+  assign exc_data = exc_from_seq ? seq : exc_from_una ? snd_una : {`MTOE_EXC_DATA_W{1'b0}};
 
 endmodule
