@@ -135,8 +135,6 @@ module mtoe_rx_deliver #(
   // Predicted RCV.NXT and delivering segments in flight, per session
   reg [SEQ_W-1:0] pred_reg[0:SESSIONS-1];
   reg [PEND_W-1:0] pend_reg[0:SESSIONS-1];
-  reg [SEQ_W-1:0] pred_next[0:SESSIONS-1];
-  reg [PEND_W-1:0] pend_next[0:SESSIONS-1];
 
   // Frame decision, written at the header and held to the end of the frame
   reg hdr_pulse_reg;
@@ -334,39 +332,44 @@ module mtoe_rx_deliver #(
           sev_deliv_seq,
           sev_deliv_end} = event_m_data;
 
-  // Prediction and pending-count updates, per session
-  genvar s;
-  generate
-    for (s = 0; s < SESSIONS; s = s + 1) begin : g_session
-      localparam [SESSION_W-1:0] ID = s;
-      wire hdr_hit = hdr_pulse_reg && fr_deliv_reg && (fr_session_reg == ID);
-      wire drop_hit = end_drop_deliv && (fr_session_reg == ID);
-      wire vd_hit = vd_valid && (vd_session == ID);
+  // Prediction and pending-count writes. The frame's session and the
+  // verdict's session each take at most one write a cycle, and when they are
+  // the same session the frame's write carries both.
+  wire hdr_fire = hdr_pulse_reg && fr_deliv_reg;
+  wire fr_write = hdr_fire || end_drop_deliv;
+  wire vd_same = (vd_session == fr_session_reg);
+  wire [SEQ_W-1:0] fr_pred_new = hdr_fire ? fr_deliv_end_reg : fr_deliv_seq_reg;
+  wire [PEND_W-1:0] fr_pend_new = pend_reg[fr_session_reg] + {{(PEND_W - 1) {1'b0}}, hdr_fire} -
+      {{(PEND_W - 1) {1'b0}}, end_drop_deliv} - {{(PEND_W - 1) {1'b0}}, vd_deliv && vd_same};
+  wire vd_pred_write = vd_valid && !vd_younger && !(fr_write && vd_same);
+  wire vd_pend_write = vd_deliv && !(fr_write && vd_same);
+  wire [PEND_W-1:0] vd_pend_new = pend_reg[vd_session] - {{(PEND_W - 1) {1'b0}}, 1'b1};
+  integer k;
 
-      always @* begin
-        pred_next[s] = pred_reg[s];
-        if (hdr_hit) begin
-          pred_next[s] = fr_deliv_end_reg;
-        end else if (drop_hit) begin
-          pred_next[s] = fr_deliv_seq_reg;
-        end else if (vd_hit && !vd_younger) begin
-          pred_next[s] = vd_rcv_nxt;
-        end
-        pend_next[s] = pend_reg[s] + {{(PEND_W - 1) {1'b0}}, hdr_hit} -
-            {{(PEND_W - 1) {1'b0}}, drop_hit} - {{(PEND_W - 1) {1'b0}}, vd_hit && track_deliv};
+  always @(posedge clk) begin
+    if (rst) begin
+      for (k = 0; k < SESSIONS; k = k + 1) begin
+        pred_reg[k] <= {SEQ_W{1'b0}};
+        pend_reg[k] <= {PEND_W{1'b0}};
       end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          pred_reg[s] <= {SEQ_W{1'b0}};
-          pend_reg[s] <= {PEND_W{1'b0}};
-        end else begin
-          pred_reg[s] <= pred_next[s];
-          pend_reg[s] <= pend_next[s];
-        end
+    end else begin
+      if (fr_write) begin
+        pred_reg[fr_session_reg] <= fr_pred_new;
+        pend_reg[fr_session_reg] <= fr_pend_new;
+      end
+      if (vd_pred_write) begin
+        pred_reg[vd_session] <= vd_rcv_nxt;
+      end
+      if (vd_pend_write) begin
+        pend_reg[vd_session] <= vd_pend_new;
       end
     end
-  endgenerate
+  end
+
+  // Prediction of the session under lookup, with this cycle's writes applied
+  wire [SEQ_W-1:0] pred_lookup = (fr_write && (fr_session_reg == sel_session_next)) ?
+      fr_pred_new : (vd_pred_write && (vd_session == sel_session_next)) ? vd_rcv_nxt :
+      pred_reg[sel_session_next];
 
   // Lookup result and the selected session's state
   always @(posedge clk) begin
@@ -383,7 +386,7 @@ module mtoe_rx_deliver #(
         lk_hit_reg <= 1'b0;
       end
       sel_session_reg <= sel_session_next;
-      pred_sel_reg    <= pred_next[sel_session_next];
+      pred_sel_reg    <= pred_lookup;
       state_sel_reg   <= tcp_state[sel_session_next*STATE_W+:STATE_W];
       lim_sel_reg     <= tcp_rcv_lim[sel_session_next*SEQ_W+:SEQ_W];
     end
