@@ -185,11 +185,11 @@ module mtoe_rx_tcp #(
   reg prm_req_ts_reg[0:SESSIONS-1];
   reg prm_req_ws_reg[0:SESSIONS-1];
   reg [WSCALE_W-1:0] prm_wscale_reg[0:SESSIONS-1];
-  reg [31:0] prm_rcv_wnd_reg[0:SESSIONS-1];
+  reg [SESSIONS-1:0] prm_wnd_set_reg;
   reg d_prm_req_ts_reg;
   reg d_prm_req_ws_reg;
   reg [WSCALE_W-1:0] d_prm_wscale_reg;
-  reg [31:0] d_prm_rcv_wnd_reg;
+  reg d_prm_wnd_set_reg;
 
   // Challenge-ACK budget
   reg [CHACK_W-1:0] chack_count_reg;
@@ -458,8 +458,29 @@ module mtoe_rx_tcp #(
     d_prm_req_ts_reg  <= prm_req_ts_reg[f_session];
     d_prm_req_ws_reg  <= prm_req_ws_reg[f_session];
     d_prm_wscale_reg  <= prm_wscale_reg[f_session];
-    d_prm_rcv_wnd_reg <= prm_rcv_wnd_reg[f_session];
+    d_prm_wnd_set_reg <= prm_wnd_set_reg[f_session];
   end
+
+  // Receive window parameter, read in the forward stage for decide. A
+  // session whose RCV_WND was never written reads zero, as the register does.
+  wire prm_wnd_write = prm_valid && ({{PRM_PAD_W{1'b0}}, prm_addr} == PRM_RCV_WND);
+  wire [31:0] prm_wnd_rdata;
+  wire [31:0] d_prm_rcv_wnd = d_prm_wnd_set_reg ? prm_wnd_rdata : 32'd0;
+
+  mtoe_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_prm_wnd_ram (
+      .clk  (clk),
+      .re   (f_valid_reg),
+      .raddr(f_session),
+      .rdata(prm_wnd_rdata),
+      .we   (prm_wnd_write),
+      .waddr(prm_session),
+      .wdata(prm_data)
+  );
 
   // Event and word fields in the decide stage
   wire [1:0] d_kind;
@@ -684,7 +705,7 @@ module mtoe_rx_tcp #(
       .prm_req_ts     (d_prm_req_ts_reg),
       .prm_req_ws     (d_prm_req_ws_reg),
       .prm_wscale     (d_prm_wscale_reg),
-      .prm_rcv_wnd    (d_prm_rcv_wnd_reg),
+      .prm_rcv_wnd    (d_prm_rcv_wnd),
       .chack_ok       (chack_ok_reg),
       .n_state        (n_state),
       .n_snd_una      (n_snd_una),
@@ -1052,15 +1073,15 @@ module mtoe_rx_tcp #(
           prm_req_ts_reg[s]  <= 1'b0;
           prm_req_ws_reg[s]  <= 1'b0;
           prm_wscale_reg[s]  <= {WSCALE_W{1'b0}};
-          prm_rcv_wnd_reg[s] <= {32{1'b0}};
+          prm_wnd_set_reg[s] <= 1'b0;
         end else if (prm_valid && (prm_session == ID)) begin
           if ({{PRM_PAD_W{1'b0}}, prm_addr} == PRM_TCP_PARAMS) begin
             prm_req_ts_reg[s] <= prm_data[PRM_REQ_TS_BIT];
             prm_req_ws_reg[s] <= prm_data[PRM_REQ_WS_BIT];
             prm_wscale_reg[s] <= prm_data[PRM_WSCALE_LSB+:WSCALE_W];
           end
-          if ({{PRM_PAD_W{1'b0}}, prm_addr} == PRM_RCV_WND) begin
-            prm_rcv_wnd_reg[s] <= prm_data;
+          if (prm_wnd_write) begin
+            prm_wnd_set_reg[s] <= 1'b1;
           end
         end
       end

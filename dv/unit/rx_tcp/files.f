@@ -1,5 +1,6 @@
 rtl/mtoe_fifo.v
 rtl/mtoe_ram_sp.v
+rtl/mtoe_ram_1r1w.v
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_64x256.v
@@ -7,3 +8,4 @@ rtl/mtoe_rx_tcp_queue.v
 rtl/mtoe_rx_tcp_decide.v
 rtl/mtoe_rx_tcp.v
 dv/checkers/mtoe_rx_tcp_chk.sv
+dv/macros/fakeregfile_32x46.v
