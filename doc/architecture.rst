@@ -478,8 +478,13 @@ Memories
      - 32 x about 240 bits
      - 6 x ``fakeregfile_32x46``
      - 1R1W
+   * - Receive window parameter
+     - 32 x 32 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
 
-Anything of 4,096 bits or less stays in flops. Every RAM sits behind
+Anything of 4,096 bits or less stays in flops unless a macro is chosen
+for it. Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 
