@@ -214,8 +214,8 @@ module mtoe_conn_mgr #(
         bld_for_cmd_reg <= 1'b1;
         bld_session_reg <= session_reg;
         bld_full_reg <= 1'b0;
-        bld_ts_reg <= 1'b0;
-        bld_ws_reg <= 1'b0;
+        bld_ts_reg <= 1'b1;
+        bld_ws_reg <= 1'b1;
       end else if (est_build_grant) begin
         bld_valid_reg <= 1'b1;
         bld_for_cmd_reg <= 1'b0;

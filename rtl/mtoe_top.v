@@ -1086,7 +1086,6 @@ module mtoe_top #(
       .tcp_rcv_lim    (tcp_rcv_lim),
       .tcp_ts_recent  (tcp_ts_recent),
       .tcp_snd_una    (tcp_snd_una),
-      .tcp_snd_lim    (tcp_snd_lim),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)
   );

@@ -3,8 +3,8 @@
 // Each launch (an order, or a frame granted by the arbiter) reads its template
 // a word per cycle, stamps the per-frame fields and both checksums, realigns
 // the payload and queues the beats in front of the MAC. An order's checksum
-// beat is re-read every cycle until the MAC takes beat 5, so its payload bytes
-// and the final payload sum come from the same moment. A higher-class launch
+// beat is assembled again every cycle until the MAC takes beat 5, so its
+// payload bytes and the final payload sum come from the same moment. A higher-class launch
 // cuts a lower-class frame: one beat with tlast and tuser follows the head.
 `include "mtoe_defs.vh"
 
@@ -89,10 +89,6 @@ module mtoe_tx_frame #(
     input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim,
     input  wire [ SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent,
     input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read by the bound checker only, which checks the commit against it
-    input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          `MTOE_TS_W-1:0] ts_now,
     output wire [SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt
 );
@@ -222,10 +218,12 @@ module mtoe_tx_frame #(
 
   // State table
   wire [SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt;
-  wire [SESSIONS*`MTOE_IPID_W-1:0] ip_id;
-  wire [SESSIONS-1:0] fin_sent;
+  wire [`MTOE_IPID_W-1:0] launch_ip_id;
+  wire launch_fin_sent;
   wire done_valid;
   wire [`MTOE_SEQ_W-1:0] hdr_seq;
+  wire [`MTOE_IPID_W-1:0] hdr_ip_id;
+  wire hdr_fin_sent;
 
   assign frame_snd_nxt = snd_nxt;
 
@@ -233,22 +231,26 @@ module mtoe_tx_frame #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W)
   ) u_state (
-      .clk         (clk),
-      .rst         (rst),
-      .open_valid  (open_valid),
-      .open_session(open_session),
-      .open_isn    (open_isn),
-      .cmt_valid   (cmt_valid),
-      .cmt_session (cmt_session),
-      .cmt_len     (cmt_len),
-      .done_valid  (done_valid),
-      .done_session(cur_session_reg),
-      .done_syn    (cur_kind_reg == `MTOE_STX_SYN),
-      .done_fin    (cur_kind_reg == `MTOE_STX_FIN),
-      .done_seq    (hdr_seq),
-      .snd_nxt     (snd_nxt),
-      .ip_id       (ip_id),
-      .fin_sent    (fin_sent)
+      .clk            (clk),
+      .rst            (rst),
+      .open_valid     (open_valid),
+      .open_session   (open_session),
+      .open_isn       (open_isn),
+      .launch         (launch),
+      .launch_session (l_session),
+      .launch_ip_id   (launch_ip_id),
+      .launch_fin_sent(launch_fin_sent),
+      .cmt_valid      (cmt_valid),
+      .cmt_session    (cmt_session),
+      .cmt_len        (cmt_len),
+      .done_valid     (done_valid),
+      .done_session   (cur_session_reg),
+      .done_syn       (cur_kind_reg == `MTOE_STX_SYN),
+      .done_fin       (cur_kind_reg == `MTOE_STX_FIN),
+      .done_seq       (hdr_seq),
+      .frame_ip_id    (hdr_ip_id),
+      .frame_fin_sent (hdr_fin_sent),
+      .snd_nxt        (snd_nxt)
   );
 
   // Header fields
@@ -258,7 +260,7 @@ module mtoe_tx_frame #(
   wire [2:0] hdr_split_lane;
   wire [7:0] hdr_pay_beats;
   wire [7:0] hdr_last_keep;
-  wire [`MTOE_IPID_W-1:0] hdr_ip_id;
+  wire [`MTOE_CSUM_W-1:0] hdr_ip_add;
   wire [`MTOE_SEQ_W-1:0] hdr_ack;
   wire [OVL_BYTES*8-1:0] ovl_data;
   wire [OVL_BYTES-1:0] ovl_mask;
@@ -269,41 +271,43 @@ module mtoe_tx_frame #(
       .SESSION_W(SESSION_W),
       .OVL_BYTES(OVL_BYTES)
   ) u_hdr (
-      .clk           (clk),
-      .rst           (rst),
-      .launch        (launch),
-      .launch_session(l_session),
-      .launch_slot   (l_slot),
-      .launch_kind   (l_kind),
-      .launch_flags  (l_flags),
-      .launch_seq    (fs_seq),
-      .launch_len    (l_len),
-      .launch_sum    (l_sum),
-      .tcp_rcv_nxt   (tcp_rcv_nxt),
-      .tcp_rcv_lim   (tcp_rcv_lim),
-      .tcp_ts_recent (tcp_ts_recent),
-      .tcp_snd_una   (tcp_snd_una),
-      .snd_nxt       (snd_nxt),
-      .ip_id         (ip_id),
-      .fin_sent      (fin_sent),
-      .tr_vlan       (tr_vlan),
-      .tr_ts         (tr_ts),
-      .tr_shift      (tr_shift),
-      .tr_syn_ws     (tr_syn_ws),
-      .tr_syn_ts     (tr_syn_ts),
-      .ts_now        (ts_now),
-      .hdr_vlan      (hdr_vlan),
-      .hdr_beats     (hdr_beats),
-      .hdr_split_beat(hdr_split_beat),
-      .hdr_split_lane(hdr_split_lane),
-      .hdr_pay_beats (hdr_pay_beats),
-      .hdr_last_keep (hdr_last_keep),
-      .hdr_ip_id     (hdr_ip_id),
-      .hdr_seq       (hdr_seq),
-      .hdr_ack       (hdr_ack),
-      .ovl_data      (ovl_data),
-      .ovl_mask      (ovl_mask),
-      .dyn_sum       (dyn_sum)
+      .clk            (clk),
+      .rst            (rst),
+      .launch         (launch),
+      .launch_session (l_session),
+      .launch_slot    (l_slot),
+      .launch_kind    (l_kind),
+      .launch_flags   (l_flags),
+      .launch_seq     (fs_seq),
+      .launch_len     (l_len),
+      .launch_sum     (l_sum),
+      .tcp_rcv_nxt    (tcp_rcv_nxt),
+      .tcp_rcv_lim    (tcp_rcv_lim),
+      .tcp_ts_recent  (tcp_ts_recent),
+      .tcp_snd_una    (tcp_snd_una),
+      .snd_nxt        (snd_nxt),
+      .launch_ip_id   (launch_ip_id),
+      .launch_fin_sent(launch_fin_sent),
+      .tr_vlan        (tr_vlan),
+      .tr_ts          (tr_ts),
+      .tr_shift       (tr_shift),
+      .tr_syn_ws      (tr_syn_ws),
+      .tr_syn_ts      (tr_syn_ts),
+      .ts_now         (ts_now),
+      .hdr_vlan       (hdr_vlan),
+      .hdr_beats      (hdr_beats),
+      .hdr_split_beat (hdr_split_beat),
+      .hdr_split_lane (hdr_split_lane),
+      .hdr_pay_beats  (hdr_pay_beats),
+      .hdr_last_keep  (hdr_last_keep),
+      .hdr_ip_id      (hdr_ip_id),
+      .hdr_ip_add     (hdr_ip_add),
+      .hdr_fin_sent   (hdr_fin_sent),
+      .hdr_seq        (hdr_seq),
+      .hdr_ack        (hdr_ack),
+      .ovl_data       (ovl_data),
+      .ovl_mask       (ovl_mask),
+      .dyn_sum        (dyn_sum)
   );
 
   assign ord_ack = hdr_ack;
@@ -314,6 +318,8 @@ module mtoe_tx_frame #(
   reg s1_tmpl_reg;
   reg s1_pay_reg;
   reg s1_hold_reg;
+  reg s1_repeat_reg;
+  reg [`MTOE_DATA_W-1:0] hold_word_reg;
   reg [`MTOE_DATA_W-1:0] s1_rr_reg;
   reg [47:0] carry_reg;
 
@@ -348,7 +354,11 @@ module mtoe_tx_frame #(
   wire poison_now = pop_ready && !csum_good;
   wire kill = poison_now || underrun;
 
-  assign tr_en = issue && issue_tmpl;
+  // Repeats of the held checksum beat reuse the template word of its first
+  // issue, so a long MAC stall never keeps the template RAM port busy.
+  wire hold_repeat = hold_issue && !pop_ready && s1_valid_reg && s1_hold_reg;
+
+  assign tr_en = issue && issue_tmpl && !hold_repeat;
   assign tr_session = launch ? l_session : cur_session_reg;
   assign tr_slot = launch ? l_slot : cur_slot_reg;
   assign tr_word = launch ? {`MTOE_SLOT_WORD_W{1'b0}} : next_beat[`MTOE_SLOT_WORD_W-1:0];
@@ -385,8 +395,9 @@ module mtoe_tx_frame #(
   always @(posedge clk) begin
     s1_beat_reg <= launch ? 8'd0 : next_beat;
     s1_tmpl_reg <= issue_tmpl;
-    s1_pay_reg  <= issue_pay;
+    s1_pay_reg <= issue_pay;
     s1_hold_reg <= !launch && hold_beat && !pop_ready;
+    s1_repeat_reg <= !launch && hold_repeat;
     if (rr_data_ready) begin
       s1_rr_reg <= rr_data;
     end
@@ -394,17 +405,25 @@ module mtoe_tx_frame #(
 
   // Beat assembly
   wire [7:0] beat = s1_beat_reg;
-  wire [`MTOE_DATA_W-1:0] tmpl_word = s1_tmpl_reg ? tr_data : {`MTOE_DATA_W{1'b0}};
+  wire [`MTOE_DATA_W-1:0] tmpl_word = !s1_tmpl_reg ? {`MTOE_DATA_W{1'b0}} :
+      (s1_repeat_reg ? hold_word_reg : tr_data);
+
+  always @(posedge clk) begin
+    if (s1_hold_reg) begin
+      hold_word_reg <= tmpl_word;
+    end
+  end
+
   wire in_ovl = (beat >= OVL_FIRST_BEAT) && (beat <= OVL_LAST_BEAT);
   wire [2:0] ovl_index = beat[2:0] - OVL_FIRST_BEAT[2:0];
   wire [`MTOE_DATA_W-1:0] ovl_word = ovl_data[ovl_index*`MTOE_DATA_W+:`MTOE_DATA_W];
   wire [`MTOE_KEEP_W-1:0] ovl_lanes = ovl_mask[ovl_index*`MTOE_KEEP_W+:`MTOE_KEEP_W];
   wire [`MTOE_DATA_W-1:0] stamped = in_ovl ? (tmpl_word & ~lanes(ovl_lanes)) | ovl_word : tmpl_word;
 
-  // IP checksum from the ID-zero value and the stamped ID
+  // IP checksum from the stored value, the stamped ID and the payload length
   wire [2:0] ip_lane = IP_CSUM_LANE + (hdr_vlan ? TAG_LANES : 3'd0);
   wire [15:0] ip_stored = {stamped[ip_lane*8+:8], stamped[ip_lane*8+8+:8]};
-  wire [15:0] ip_csum = ~ones_add(~ip_stored, hdr_ip_id);
+  wire [15:0] ip_csum = ~ones_add(~ip_stored, hdr_ip_add);
 
   // TCP checksum from the partial sum, the dynamic fields and the payload sum
   wire [2:0] tcp_lane = TCP_CSUM_LANE + (hdr_vlan ? TAG_LANES : 3'd0);

@@ -2,8 +2,10 @@
 //
 // A launch is captured, the session's published state is picked in the next
 // cycle, and one cycle later the stamped fields are ready as a byte overlay
-// for beats 2 to 8 together with the frame's shape. The sum of the dynamic
-// TCP fields follows three cycles after that, well before beat 6 needs it.
+// for beats 2 to 8 together with the frame's shape. Templates carry no payload
+// length, so we stamp the IP total length here and add the payload length to
+// both checksums. The sum of the dynamic TCP fields follows three cycles
+// later, well before beat 6 needs it.
 `include "mtoe_defs.vh"
 
 module mtoe_tx_frame_hdr #(
@@ -30,8 +32,8 @@ module mtoe_tx_frame_hdr #(
     input wire [    SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent,
     input wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
     input wire [   SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt,
-    input wire [  SESSIONS*`MTOE_IPID_W-1:0] ip_id,
-    input wire [               SESSIONS-1:0] fin_sent,
+    input wire [           `MTOE_IPID_W-1:0] launch_ip_id,
+    input wire                               launch_fin_sent,
     input wire [               SESSIONS-1:0] tr_vlan,
     input wire [               SESSIONS-1:0] tr_ts,
     input wire [SESSIONS*`MTOE_WSCALE_W-1:0] tr_shift,
@@ -49,6 +51,8 @@ module mtoe_tx_frame_hdr #(
 
     // Stamped fields
     output wire [`MTOE_IPID_W-1:0] hdr_ip_id,
+    output wire [`MTOE_CSUM_W-1:0] hdr_ip_add,
+    output wire hdr_fin_sent,
     output wire [`MTOE_SEQ_W-1:0] hdr_seq,
     output wire [`MTOE_SEQ_W-1:0] hdr_ack,
     output wire [OVL_BYTES*8-1:0] ovl_data,
@@ -64,6 +68,7 @@ module mtoe_tx_frame_hdr #(
   localparam VLAN_BYTES = 4;
 
   // Field offsets without a tag
+  localparam POS_IP_LEN = 16;
   localparam POS_IP_ID = 18;
   localparam POS_SEQ = 38;
   localparam POS_ACK = 42;
@@ -73,6 +78,7 @@ module mtoe_tx_frame_hdr #(
   localparam POS_TSECR = 62;
 
   localparam [6:0] HDR_BASE = `MTOE_HDR_BASE;
+  localparam [6:0] ETH_BYTES = 7'd14;
   localparam [6:0] HDR_TAG = `MTOE_HDR_VLAN - `MTOE_HDR_BASE;
   localparam [6:0] HDR_TS = `MTOE_HDR_TS - `MTOE_HDR_BASE;
   localparam [6:0] OPT_MSS_BYTES = 7'd4;
@@ -142,8 +148,8 @@ module mtoe_tx_frame_hdr #(
       p1_ts_recent_reg <= tcp_ts_recent[p0_session_reg*`MTOE_TS_W+:`MTOE_TS_W];
       p1_snd_una_reg   <= tcp_snd_una[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
       p1_snd_nxt_reg   <= snd_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_ip_id_reg     <= ip_id[p0_session_reg*`MTOE_IPID_W+:`MTOE_IPID_W];
-      p1_fin_sent_reg  <= fin_sent[p0_session_reg];
+      p1_ip_id_reg     <= launch_ip_id;
+      p1_fin_sent_reg  <= launch_fin_sent;
       p1_vlan_reg      <= tr_vlan[p0_session_reg];
       p1_ts_reg        <= tr_ts[p0_session_reg];
       p1_shift_reg     <= tr_shift[p0_session_reg*`MTOE_WSCALE_W+:`MTOE_WSCALE_W];
@@ -181,6 +187,10 @@ module mtoe_tx_frame_hdr #(
       (syn_slot ? OPT_MSS_BYTES + (p1_syn_ws_reg ? OPT_WS_BYTES : 7'd0) : 7'd0) +
       (has_ts ? HDR_TS : 7'd0);
   wire [10:0] total_bytes = {4'd0, len_bytes} + p0_len_reg;
+  wire [6:0] ip_hdr_bytes = len_bytes - ETH_BYTES - (p1_vlan_reg ? HDR_TAG : 7'd0);
+  wire [15:0] ip_total = {9'd0, ip_hdr_bytes} + {5'd0, p0_len_reg};
+  wire [16:0] ip_add_carry = {1'b0, p1_ip_id_reg} + {6'd0, p0_len_reg};
+  wire [15:0] ip_add = ip_add_carry[15:0] + {15'd0, ip_add_carry[16]};
   wire [7:0] total_beats = total_bytes[10:3] + {7'd0, |total_bytes[2:0]};
   wire [7:0] pay_beats = p0_len_reg[10:3] + {7'd0, |p0_len_reg[2:0]};
 
@@ -191,6 +201,8 @@ module mtoe_tx_frame_hdr #(
   always @* begin
     flat_data = {FRAME_BYTES * 8{1'b0}};
     flat_mask = {FRAME_BYTES{1'b0}};
+    flat_data[POS_IP_LEN*8+:16] = be16(ip_total);
+    flat_mask[POS_IP_LEN+:2] = 2'b11;
     flat_data[POS_IP_ID*8+:16] = be16(p1_ip_id_reg);
     flat_mask[POS_IP_ID+:2] = 2'b11;
     flat_data[POS_SEQ*8+:32] = be32(seq);
@@ -219,6 +231,8 @@ module mtoe_tx_frame_hdr #(
   reg [7:0] p2_pay_beats_reg;
   reg [7:0] p2_last_keep_reg;
   reg [`MTOE_IPID_W-1:0] p2_ip_id_reg;
+  reg [`MTOE_CSUM_W-1:0] p2_ip_add_reg;
+  reg p2_fin_sent_reg;
   reg [`MTOE_SEQ_W-1:0] p2_seq_reg;
   reg [`MTOE_SEQ_W-1:0] p2_ack_reg;
   reg [`MTOE_WND_W-1:0] p2_window_reg;
@@ -235,6 +249,8 @@ module mtoe_tx_frame_hdr #(
       p2_pay_beats_reg <= pay_beats;
       p2_last_keep_reg <= (total_bytes[2:0] == 3'd0) ? KEEP_ALL : ~(KEEP_ALL << total_bytes[2:0]);
       p2_ip_id_reg     <= p1_ip_id_reg;
+      p2_ip_add_reg    <= ip_add;
+      p2_fin_sent_reg  <= p1_fin_sent_reg;
       p2_seq_reg       <= seq;
       p2_ack_reg       <= ack;
       p2_window_reg    <= window;
@@ -252,6 +268,8 @@ module mtoe_tx_frame_hdr #(
   assign hdr_pay_beats  = p2_pay_beats_reg;
   assign hdr_last_keep  = p2_last_keep_reg;
   assign hdr_ip_id      = p2_ip_id_reg;
+  assign hdr_ip_add     = p2_ip_add_reg;
+  assign hdr_fin_sent   = p2_fin_sent_reg;
   assign hdr_seq        = p2_seq_reg;
   assign hdr_ack        = p2_ack_reg;
   assign ovl_data       = p2_ovl_data_reg;
@@ -274,7 +292,7 @@ module mtoe_tx_frame_hdr #(
       p3_group1_reg <= {10'd0, p0_flags_reg} + {2'd0, p2_window_reg} +
           {2'd0, p2_tsval_reg[31:16]} + {2'd0, p2_tsval_reg[15:0]};
       p3_group2_reg <= {2'd0, p2_tsecr_reg[31:16]} + {2'd0, p2_tsecr_reg[15:0]} +
-          {2'd0, p0_sum_reg};
+          {2'd0, p0_sum_reg} + {7'd0, p0_len_reg};
     end
     if (stage_reg[3]) begin
       p4_total_reg <= {2'd0, p3_group0_reg} + {2'd0, p3_group1_reg} + {2'd0, p3_group2_reg};

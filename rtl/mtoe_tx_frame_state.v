@@ -1,4 +1,4 @@
-// SND.NXT, IP ID and FIN-sent per session, owned by the frame engine
+// SND.NXT in flops, IP ID and FIN-sent per session in a small RAM
 `include "mtoe_defs.vh"
 
 module mtoe_tx_frame_state #(
@@ -13,6 +13,12 @@ module mtoe_tx_frame_state #(
     input wire [  SESSION_W-1:0] open_session,
     input wire [`MTOE_SEQ_W-1:0] open_isn,
 
+    // Launch read, values one cycle later
+    input  wire                    launch,
+    input  wire [   SESSION_W-1:0] launch_session,
+    output wire [`MTOE_IPID_W-1:0] launch_ip_id,
+    output wire                    launch_fin_sent,
+
     // Order commit
     input wire                   cmt_valid,
     input wire [  SESSION_W-1:0] cmt_session,
@@ -25,52 +31,90 @@ module mtoe_tx_frame_state #(
     input wire                   done_fin,
     input wire [`MTOE_SEQ_W-1:0] done_seq,
 
-    output wire [ SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt,
-    output wire [SESSIONS*`MTOE_IPID_W-1:0] ip_id,
-    output wire [             SESSIONS-1:0] fin_sent
+    // IP ID and FIN-sent stamped in the current frame
+    input wire [`MTOE_IPID_W-1:0] frame_ip_id,
+    input wire                    frame_fin_sent,
+
+    output wire [SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt
 );
 
+  localparam ENTRY_W = `MTOE_IPID_W + 1;
+
   reg [SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt_reg;
-  reg [SESSIONS*`MTOE_IPID_W-1:0] ip_id_reg;
-  reg [SESSIONS-1:0] fin_sent_reg;
 
-  assign snd_nxt  = snd_nxt_reg;
-  assign ip_id    = ip_id_reg;
-  assign fin_sent = fin_sent_reg;
+  assign snd_nxt = snd_nxt_reg;
 
+  // One sum per event kind, because a commit and a frame end never meet
+  wire [`MTOE_SEQ_W-1:0] cmt_base = snd_nxt_reg[cmt_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+  wire [`MTOE_SEQ_W-1:0] cmt_sum = cmt_base + {{(`MTOE_SEQ_W - `MTOE_LEN_W) {1'b0}}, cmt_len};
+  wire [`MTOE_SEQ_W-1:0] done_base = done_syn ? done_seq :
+      snd_nxt_reg[done_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+  wire [`MTOE_SEQ_W-1:0] done_sum = done_base + 1'b1;
+  wire done_moves = done_valid && (done_syn || (done_fin && !frame_fin_sent));
+
+  // Open wins over an event of the same session
   genvar s;
   generate
     for (s = 0; s < SESSIONS; s = s + 1) begin : g_session
-      wire open_hit = open_valid && (open_session == s);
-      wire cmt_hit = cmt_valid && (cmt_session == s);
-      wire done_hit = done_valid && (done_session == s);
-      wire [`MTOE_SEQ_W-1:0] nxt = snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      wire [`MTOE_IPID_W-1:0] id = ip_id_reg[s*`MTOE_IPID_W+:`MTOE_IPID_W];
-
-      // Open wins, and a commit and a frame end never meet on one session
       always @(posedge clk) begin
         if (rst) begin
           snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W] <= {`MTOE_SEQ_W{1'b0}};
-          ip_id_reg[s*`MTOE_IPID_W+:`MTOE_IPID_W] <= {`MTOE_IPID_W{1'b0}};
-          fin_sent_reg[s]                         <= 1'b0;
-        end else if (open_hit) begin
+        end else if (open_valid && open_session == s) begin
           snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W] <= open_isn;
-          ip_id_reg[s*`MTOE_IPID_W+:`MTOE_IPID_W] <= {`MTOE_IPID_W{1'b0}};
-          fin_sent_reg[s]                         <= 1'b0;
-        end else if (cmt_hit) begin
-          snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W] <= nxt + {{(`MTOE_SEQ_W - `MTOE_LEN_W) {1'b0}}, cmt_len};
-          ip_id_reg[s*`MTOE_IPID_W+:`MTOE_IPID_W] <= id + 1'b1;
-        end else if (done_hit) begin
-          ip_id_reg[s*`MTOE_IPID_W+:`MTOE_IPID_W] <= id + 1'b1;
-          if (done_syn) begin
-            snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W] <= done_seq + 1'b1;
-          end else if (done_fin && !fin_sent_reg[s]) begin
-            snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W] <= nxt + 1'b1;
-            fin_sent_reg[s] <= 1'b1;
-          end
+        end else if (cmt_valid && cmt_session == s) begin
+          snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W] <= cmt_sum;
+        end else if (done_moves && done_session == s) begin
+          snd_nxt_reg[s*`MTOE_SEQ_W+:`MTOE_SEQ_W] <= done_sum;
         end
       end
     end
   endgenerate
+
+  // An open marks the entry fresh instead of writing it, so the one write
+  // port stays free for the frame that ends in the same cycle. A fresh entry
+  // reads as IP ID zero with no FIN sent, and reset marks every entry fresh.
+  reg [SESSIONS-1:0] fresh_reg;
+  reg launch_fresh_reg;
+  wire write_back = cmt_valid || done_valid;
+  wire [SESSION_W-1:0] write_session = cmt_valid ? cmt_session : done_session;
+  wire [ENTRY_W-1:0] write_entry = {frame_fin_sent || (done_valid && done_fin), frame_ip_id + 1'b1};
+  wire [ENTRY_W-1:0] read_entry;
+
+  integer f;
+  always @(posedge clk) begin
+    if (rst) begin
+      fresh_reg <= {SESSIONS{1'b1}};
+    end else begin
+      for (f = 0; f < SESSIONS; f = f + 1) begin
+        if (open_valid && open_session == f[SESSION_W-1:0]) begin
+          fresh_reg[f] <= 1'b1;
+        end else if (write_back && write_session == f[SESSION_W-1:0]) begin
+          fresh_reg[f] <= 1'b0;
+        end
+      end
+    end
+    if (launch) begin
+      launch_fresh_reg <= fresh_reg[launch_session] ||
+          (open_valid && open_session == launch_session);
+    end
+  end
+
+  mtoe_ram_1r1w #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_ip_id (
+      .clk  (clk),
+      .re   (launch),
+      .raddr(launch_session),
+      .rdata(read_entry),
+      .we   (write_back),
+      .waddr(write_session),
+      .wdata(write_entry)
+  );
+
+  assign launch_ip_id = launch_fresh_reg ? {`MTOE_IPID_W{1'b0}} : read_entry[`MTOE_IPID_W-1:0];
+  assign launch_fin_sent = !launch_fresh_reg && read_entry[`MTOE_IPID_W];
 
 endmodule

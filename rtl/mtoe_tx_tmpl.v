@@ -1,10 +1,11 @@
 // Transmit header templates
 //
-// We keep each session's header parameters and, on a build request, write the
-// SYN slot or the control and four order slots into the template RAM. A slot
-// holds the whole header with the dynamic fields zero, the IP checksum for IP
-// ID zero and the partial TCP checksum in their places. Frame reads always win
-// the RAM port, so a build writes only in cycles the frame engine leaves free.
+// We keep each session's header parameters in spare words of the template
+// RAM and, on a build request, read them back and write the SYN slot or the
+// control slot. A slot holds the whole header with the dynamic fields and the
+// payload length zero, the IP checksum for IP ID zero and the partial TCP
+// checksum in their places. Frame reads always win the RAM port, parameter
+// writes come next, and a build uses only the cycles both leave free.
 `include "mtoe_defs.vh"
 
 module mtoe_tx_tmpl #(
@@ -52,10 +53,27 @@ module mtoe_tx_tmpl #(
   localparam WS_LSB = 16;
   localparam REQ_WS_BIT = 20;
   localparam REQ_TS_BIT = 21;
-  localparam LEN_HI_LSB = 16;
 
-  // RAM layout: 64 words per session, 10 per slot
+  // RAM layout per session: SYN slot at 0, control slot at 10, parameters at 24
   localparam SLOT_ADDR_W = 6;
+  localparam [SLOT_ADDR_W-1:0] CTRL_BASE = 6'd10;
+  localparam [2:0] PRM_PAGE = 3'b011;
+  localparam PRM_INDEX_W = 3;
+  localparam [`MTOE_AXIL_ADDR_W-1:0] PRM_FIRST_BYTE = `MTOE_REG_PEER_MAC_LO - `MTOE_REG_SESSION;
+  localparam [`MTOE_AXIL_ADDR_W-1:0] PRM_LAST_BYTE = `MTOE_REG_TCP_PARAMS - `MTOE_REG_SESSION;
+  localparam [`MTOE_PRM_ADDR_W-1:0] PRM_FIRST = PRM_FIRST_BYTE[`MTOE_PRM_ADDR_W+1:2];
+  localparam [`MTOE_PRM_ADDR_W-1:0] PRM_LAST = PRM_LAST_BYTE[`MTOE_PRM_ADDR_W+1:2];
+  localparam [PRM_INDEX_W-1:0] PRM_LAST_INDEX = PRM_LAST[PRM_INDEX_W-1:0] - PRM_FIRST[PRM_INDEX_W-1:0];
+
+  // Parameter word of each register
+  localparam [PRM_INDEX_W-1:0] IDX_PEER_MAC_LO = 3'd0;
+  localparam [PRM_INDEX_W-1:0] IDX_PEER_MAC_HI = 3'd1;
+  localparam [PRM_INDEX_W-1:0] IDX_VLAN_TAG = 3'd2;
+  localparam [PRM_INDEX_W-1:0] IDX_LOCAL_IP = 3'd3;
+  localparam [PRM_INDEX_W-1:0] IDX_PEER_IP = 3'd4;
+  localparam [PRM_INDEX_W-1:0] IDX_PORTS = 3'd5;
+  localparam [PRM_INDEX_W-1:0] IDX_IP_PARAMS = 3'd6;
+  localparam [PRM_INDEX_W-1:0] IDX_TCP_PARAMS = 3'd7;
   localparam ADDR_W = SESSION_W + SLOT_ADDR_W;
   localparam DEPTH = SESSIONS << SLOT_ADDR_W;
   localparam HDR_W = `MTOE_SLOT_WORDS * `MTOE_DATA_W;
@@ -92,10 +110,8 @@ module mtoe_tx_tmpl #(
   localparam [ST_W-1:0] ST_FOLD = 3'd3;
   localparam [ST_W-1:0] ST_WRITE = 3'd4;
   localparam [ST_W-1:0] ST_DONE = 3'd5;
+  localparam [ST_W-1:0] ST_LAST = 3'd6;
 
-  localparam [`MTOE_SLOT_W-1:0] SLOT_ORDER0 = `MTOE_SLOT_ORDER0;
-  localparam [`MTOE_TYPE_W-1:0] ORDER0_LOW = SLOT_ORDER0[`MTOE_TYPE_W-1:0];
-  localparam [`MTOE_SLOT_W-1:0] SLOT_LAST = `MTOE_SLOT_ORDER0 + `MTOE_TYPES - 1;
   localparam [`MTOE_SLOT_WORD_W-1:0] WORD_LAST = `MTOE_SLOT_WORDS - 1;
 
   // Big-endian byte order on the wire, byte 0 in the low lane
@@ -114,58 +130,41 @@ module mtoe_tx_tmpl #(
     be48 = {value[7:0], value[15:8], value[23:16], value[31:24], value[39:32], value[47:40]};
   endfunction
 
-  // Parameter store
-  reg [31:0] peer_mac_lo_reg[0:SESSIONS-1];
-  reg [15:0] peer_mac_hi_reg[0:SESSIONS-1];
-  reg [`MTOE_TCI_W-1:0] tci_reg[0:SESSIONS-1];
-  reg vlan_on_reg[0:SESSIONS-1];
-  reg [`MTOE_IP_W-1:0] local_ip_reg[0:SESSIONS-1];
-  reg [`MTOE_IP_W-1:0] peer_ip_reg[0:SESSIONS-1];
-  reg [31:0] ports_reg[0:SESSIONS-1];
-  reg [TTL_W-1:0] ttl_reg[0:SESSIONS-1];
-  reg [DSCP_W-1:0] dscp_reg[0:SESSIONS-1];
-  reg [`MTOE_MSS_W-1:0] mss_reg[0:SESSIONS-1];
-  reg [`MTOE_WSCALE_W-1:0] ws_reg[0:SESSIONS-1];
-  reg req_ws_reg[0:SESSIONS-1];
-  reg req_ts_reg[0:SESSIONS-1];
-  reg [`MTOE_LEN_W-1:0] len_reg[0:SESSIONS*`MTOE_TYPES-1];
+  // Parameter writes wait here for a free RAM cycle
+  localparam PRM_FIFO_DEPTH = 16;
+  localparam PRM_COUNT_W = 5;
+  localparam PRM_ENTRY_W = SESSION_W + PRM_INDEX_W + 32;
 
-  wire [`MTOE_AXIL_ADDR_W-1:0] prm_offset = {4'd0, prm_addr, 2'b00} + `MTOE_REG_SESSION;
+  wire prm_stored = (prm_addr >= PRM_FIRST) && (prm_addr <= PRM_LAST);
+  wire [PRM_INDEX_W-1:0] prm_index = prm_addr[PRM_INDEX_W-1:0] - PRM_FIRST[PRM_INDEX_W-1:0];
+  // Read only by the bound checker, which asserts that a write always finds room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire prm_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire prm_pend;
+  wire [PRM_ENTRY_W-1:0] prm_head;
+  wire prm_drain;
 
-  always @(posedge clk) begin
-    if (prm_valid) begin
-      case (prm_offset)
-        `MTOE_REG_PEER_MAC_LO: peer_mac_lo_reg[prm_session] <= prm_data;
-        `MTOE_REG_PEER_MAC_HI: peer_mac_hi_reg[prm_session] <= prm_data[15:0];
-        `MTOE_REG_VLAN_TAG: begin
-          tci_reg[prm_session]     <= prm_data[`MTOE_TCI_W-1:0];
-          vlan_on_reg[prm_session] <= prm_data[VLAN_ON_BIT];
-        end
-        `MTOE_REG_LOCAL_IP:    local_ip_reg[prm_session] <= prm_data;
-        `MTOE_REG_PEER_IP:     peer_ip_reg[prm_session] <= prm_data;
-        `MTOE_REG_PORTS:       ports_reg[prm_session] <= prm_data;
-        `MTOE_REG_IP_PARAMS: begin
-          ttl_reg[prm_session]  <= prm_data[TTL_W-1:0];
-          dscp_reg[prm_session] <= prm_data[DSCP_LSB+:DSCP_W];
-        end
-        `MTOE_REG_TCP_PARAMS: begin
-          mss_reg[prm_session]    <= prm_data[`MTOE_MSS_W-1:0];
-          ws_reg[prm_session]     <= prm_data[WS_LSB+:`MTOE_WSCALE_W];
-          req_ws_reg[prm_session] <= prm_data[REQ_WS_BIT];
-          req_ts_reg[prm_session] <= prm_data[REQ_TS_BIT];
-        end
-        `MTOE_REG_MSG_LEN01: begin
-          len_reg[{prm_session, 2'd0}] <= prm_data[`MTOE_LEN_W-1:0];
-          len_reg[{prm_session, 2'd1}] <= prm_data[LEN_HI_LSB+:`MTOE_LEN_W];
-        end
-        `MTOE_REG_MSG_LEN23: begin
-          len_reg[{prm_session, 2'd2}] <= prm_data[`MTOE_LEN_W-1:0];
-          len_reg[{prm_session, 2'd3}] <= prm_data[LEN_HI_LSB+:`MTOE_LEN_W];
-        end
-        default:               ;
-      endcase
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  mtoe_fifo #(
+      .WIDTH  (PRM_ENTRY_W),
+      .DEPTH  (PRM_FIFO_DEPTH),
+      .COUNT_W(PRM_COUNT_W)
+  ) u_prm_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(prm_valid && prm_stored),
+      .s_ready(prm_push_ready),
+      .s_data ({prm_session, prm_index, prm_data}),
+      .m_valid(prm_pend),
+      .m_ready(prm_drain),
+      .m_data (prm_head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [SESSION_W-1:0] prm_head_session = prm_head[PRM_ENTRY_W-1-:SESSION_W];
+  wire [PRM_INDEX_W-1:0] prm_head_index = prm_head[32+:PRM_INDEX_W];
 
   // Build state
   reg [ST_W-1:0] state_reg;
@@ -173,17 +172,20 @@ module mtoe_tx_tmpl #(
   reg full_reg;
   reg ts_ok_reg;
   reg ws_ok_reg;
-  reg [`MTOE_SLOT_W-1:0] slot_reg;
   reg [TERM_W-1:0] term_reg;
   reg [`MTOE_SLOT_WORD_W-1:0] word_reg;
+  reg [PRM_INDEX_W-1:0] load_index_reg;
+  reg load_data_reg;
+  reg [PRM_INDEX_W-1:0] load_data_index_reg;
   reg [ACC_W-1:0] ip_acc_reg;
   reg [ACC_W-1:0] tcp_acc_reg;
   reg [`MTOE_CSUM_W-1:0] ip_csum_reg;
   reg [`MTOE_CSUM_W-1:0] tcp_part_reg;
   reg done_reg;
 
-  // Parameters of the session being built
-  reg [`MTOE_MAC_W-1:0] b_peer_mac_reg;
+  // Parameters of the session being built, read back from the RAM
+  reg [31:0] b_peer_mac_lo_reg;
+  reg [15:0] b_peer_mac_hi_reg;
   reg [`MTOE_TCI_W-1:0] b_tci_reg;
   reg b_vlan_on_reg;
   reg [`MTOE_IP_W-1:0] b_local_ip_reg;
@@ -195,7 +197,6 @@ module mtoe_tx_tmpl #(
   reg [`MTOE_WSCALE_W-1:0] b_ws_reg;
   reg b_req_ws_reg;
   reg b_req_ts_reg;
-  reg [`MTOE_LEN_W*`MTOE_TYPES-1:0] b_len_reg;
 
   // Published options per session
   reg [SESSIONS-1:0] vlan_reg;
@@ -213,17 +214,12 @@ module mtoe_tx_tmpl #(
   assign tr_syn_ts = syn_ts_reg;
 
   // Slot shape
-  wire syn_slot = (slot_reg == `MTOE_SLOT_SYN);
-  wire opt_ts = syn_slot ? b_req_ts_reg : ts_ok_reg;
-  wire opt_ws = syn_slot && b_req_ws_reg;
-  wire order_slot = (slot_reg >= `MTOE_SLOT_ORDER0);
-  // Order slots are 2 to 5, so the low bits minus 2 give the type
-  wire [`MTOE_TYPE_W-1:0] order_type = slot_reg[`MTOE_TYPE_W-1:0] - ORDER0_LOW;
-  wire [`MTOE_LEN_W-1:0] pay_len = order_slot ?
-      b_len_reg[order_type*`MTOE_LEN_W+:`MTOE_LEN_W] : {`MTOE_LEN_W{1'b0}};
+  wire syn_slot = !full_reg;
+  wire opt_ts = syn_slot ? b_req_ts_reg && ts_ok_reg : ts_ok_reg;
+  wire opt_ws = syn_slot && b_req_ws_reg && ws_ok_reg;
   wire [6:0] tcp_hdr_len = TCP_HDR_BYTES + (syn_slot ? OPT_MSS_BYTES : 7'd0) +
       (opt_ws ? OPT_WS_BYTES : 7'd0) + (opt_ts ? OPT_TS_BYTES : 7'd0);
-  wire [15:0] tcp_len = {9'd0, tcp_hdr_len} + {5'd0, pay_len};
+  wire [15:0] tcp_len = {9'd0, tcp_hdr_len};
   wire [15:0] ip_total = tcp_len + {9'd0, IP_HDR_BYTES};
   wire [3:0] data_offset = tcp_hdr_len[5:2];
   wire [15:0] local_port = b_ports_reg[31:16];
@@ -324,7 +320,7 @@ module mtoe_tx_tmpl #(
     IP_VER_IHL,
     be16(ETHERTYPE_IPV4)
   };
-  wire [95:0] mac_pair = {be48(cfg_mac_addr), be48(b_peer_mac_reg)};
+  wire [95:0] mac_pair = {be48(cfg_mac_addr), be48({b_peer_mac_hi_reg, b_peer_mac_lo_reg})};
   wire [31:0] vlan_tag = {be16(b_tci_reg), be16(ETHERTYPE_VLAN)};
   wire [HDR_W-1:0] header = b_vlan_on_reg ? {16'd0, after_tag, vlan_tag, mac_pair} :
       {48'd0, after_tag, mac_pair};
@@ -346,22 +342,33 @@ module mtoe_tx_tmpl #(
     endcase
   end
 
-  // Build sequencer
-  wire write_now = (state_reg == ST_WRITE) && !tr_en;
+  // RAM port: frame reads, then parameter writes, then the build
+  wire port_free = !tr_en && !prm_pend;
+  assign prm_drain = prm_pend && !tr_en;
+  wire load_now = (state_reg == ST_LOAD) && port_free;
+  wire write_now = (state_reg == ST_WRITE) && port_free;
 
+  // Build sequencer
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
-      done_reg  <= 1'b0;
+      state_reg     <= ST_IDLE;
+      done_reg      <= 1'b0;
+      load_data_reg <= 1'b0;
     end else begin
-      done_reg <= 1'b0;
+      done_reg      <= 1'b0;
+      load_data_reg <= load_now;
       case (state_reg)
         ST_IDLE: begin
           if (bld_valid) begin
             state_reg <= ST_LOAD;
           end
         end
-        ST_LOAD: state_reg <= ST_SUM;
+        ST_LOAD: begin
+          if (load_now && load_index_reg == PRM_LAST_INDEX) begin
+            state_reg <= ST_LAST;
+          end
+        end
+        ST_LAST: state_reg <= ST_SUM;
         ST_SUM: begin
           if (term_reg == TERM_LAST) begin
             state_reg <= ST_FOLD;
@@ -370,7 +377,7 @@ module mtoe_tx_tmpl #(
         ST_FOLD: state_reg <= ST_WRITE;
         ST_WRITE: begin
           if (write_now && word_reg == WORD_LAST) begin
-            state_reg <= (!full_reg || slot_reg == SLOT_LAST) ? ST_DONE : ST_SUM;
+            state_reg <= ST_DONE;
           end
         end
         ST_DONE: begin
@@ -382,52 +389,62 @@ module mtoe_tx_tmpl #(
     end
   end
 
-  // Request capture and slot walk
+  // Request capture
   always @(posedge clk) begin
     if (state_reg == ST_IDLE && bld_valid) begin
       session_reg <= bld_session;
       full_reg    <= bld_full;
       ts_ok_reg   <= bld_ts_ok;
       ws_ok_reg   <= bld_ws_ok;
-      slot_reg    <= bld_full ? `MTOE_SLOT_CTRL : `MTOE_SLOT_SYN;
-    end
-    if (state_reg == ST_WRITE && write_now && word_reg == WORD_LAST) begin
-      slot_reg <= slot_reg + 1'b1;
     end
   end
 
-  // Parameter snapshot
+  // Parameter read-back, one word per free cycle
   always @(posedge clk) begin
-    if (state_reg == ST_LOAD) begin
-      b_peer_mac_reg <= {peer_mac_hi_reg[session_reg], peer_mac_lo_reg[session_reg]};
-      b_tci_reg <= tci_reg[session_reg];
-      b_vlan_on_reg <= vlan_on_reg[session_reg];
-      b_local_ip_reg <= local_ip_reg[session_reg];
-      b_peer_ip_reg <= peer_ip_reg[session_reg];
-      b_ports_reg <= ports_reg[session_reg];
-      b_ttl_reg <= ttl_reg[session_reg];
-      b_dscp_reg <= dscp_reg[session_reg];
-      b_mss_reg <= mss_reg[session_reg];
-      b_ws_reg <= ws_reg[session_reg];
-      b_req_ws_reg <= req_ws_reg[session_reg];
-      b_req_ts_reg <= req_ts_reg[session_reg];
-      b_len_reg <= {
-        len_reg[{session_reg, 2'd3}],
-        len_reg[{session_reg, 2'd2}],
-        len_reg[{session_reg, 2'd1}],
-        len_reg[{session_reg, 2'd0}]
-      };
+    if (state_reg == ST_IDLE) begin
+      load_index_reg <= {PRM_INDEX_W{1'b0}};
+    end else if (load_now) begin
+      load_index_reg <= load_index_reg + 1'b1;
+    end
+    if (load_now) begin
+      load_data_index_reg <= load_index_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_data_reg) begin
+      case (load_data_index_reg)
+        IDX_PEER_MAC_LO: b_peer_mac_lo_reg <= tr_data[31:0];
+        IDX_PEER_MAC_HI: b_peer_mac_hi_reg <= tr_data[15:0];
+        IDX_VLAN_TAG: begin
+          b_tci_reg     <= tr_data[`MTOE_TCI_W-1:0];
+          b_vlan_on_reg <= tr_data[VLAN_ON_BIT];
+        end
+        IDX_LOCAL_IP:    b_local_ip_reg <= tr_data[31:0];
+        IDX_PEER_IP:     b_peer_ip_reg <= tr_data[31:0];
+        IDX_PORTS:       b_ports_reg <= tr_data[31:0];
+        IDX_IP_PARAMS: begin
+          b_ttl_reg  <= tr_data[TTL_W-1:0];
+          b_dscp_reg <= tr_data[DSCP_LSB+:DSCP_W];
+        end
+        IDX_TCP_PARAMS: begin
+          b_mss_reg    <= tr_data[`MTOE_MSS_W-1:0];
+          b_ws_reg     <= tr_data[WS_LSB+:`MTOE_WSCALE_W];
+          b_req_ws_reg <= tr_data[REQ_WS_BIT];
+          b_req_ts_reg <= tr_data[REQ_TS_BIT];
+        end
+        default:         ;
+      endcase
     end
   end
 
   // Checksum accumulation
   always @(posedge clk) begin
     case (state_reg)
-      ST_LOAD, ST_WRITE: begin
+      ST_LAST: begin
         term_reg    <= {TERM_W{1'b0}};
         ip_acc_reg  <= {ACC_W{1'b0}};
         tcp_acc_reg <= {ACC_W{1'b0}};
-        word_reg    <= (state_reg == ST_WRITE && write_now) ? word_reg + 1'b1 : word_reg;
       end
       ST_SUM: begin
         term_reg    <= term_reg + 1'b1;
@@ -438,6 +455,11 @@ module mtoe_tx_tmpl #(
         ip_csum_reg  <= ~ip_fold2;
         tcp_part_reg <= tcp_fold2;
         word_reg     <= {`MTOE_SLOT_WORD_W{1'b0}};
+      end
+      ST_WRITE: begin
+        if (write_now) begin
+          word_reg <= word_reg + 1'b1;
+        end
       end
       default: ;
     endcase
@@ -461,8 +483,8 @@ module mtoe_tx_tmpl #(
             shift_reg[s*`MTOE_WSCALE_W+:`MTOE_WSCALE_W] <= ws_ok_reg ? b_ws_reg :
                 {`MTOE_WSCALE_W{1'b0}};
           end else begin
-            syn_ws_reg[s] <= b_req_ws_reg;
-            syn_ts_reg[s] <= b_req_ts_reg;
+            syn_ws_reg[s] <= opt_ws;
+            syn_ts_reg[s] <= opt_ts;
           end
         end
       end
@@ -470,10 +492,26 @@ module mtoe_tx_tmpl #(
   end
 
   // Template RAM
-  wire [SLOT_ADDR_W-1:0] read_offset = {tr_slot, 3'd0} + {2'd0, tr_slot, 1'b0} + {2'd0, tr_word};
-  wire [SLOT_ADDR_W-1:0] write_offset = {slot_reg, 3'd0} + {2'd0, slot_reg, 1'b0} +
-      {2'd0, word_reg};
-  wire [ADDR_W-1:0] ram_addr = tr_en ? {tr_session, read_offset} : {session_reg, write_offset};
+  wire [SLOT_ADDR_W-1:0] read_base = (tr_slot == `MTOE_SLOT_SYN) ? {SLOT_ADDR_W{1'b0}} : CTRL_BASE;
+  wire [SLOT_ADDR_W-1:0] write_base = full_reg ? CTRL_BASE : {SLOT_ADDR_W{1'b0}};
+  reg [ADDR_W-1:0] ram_addr;
+  reg [`MTOE_DATA_W-1:0] ram_wdata;
+
+  always @* begin
+    if (tr_en) begin
+      ram_addr  = {tr_session, read_base + {2'd0, tr_word}};
+      ram_wdata = word_data;
+    end else if (prm_pend) begin
+      ram_addr  = {prm_head_session, PRM_PAGE, prm_head_index};
+      ram_wdata = {32'd0, prm_head[31:0]};
+    end else if (state_reg == ST_LOAD) begin
+      ram_addr  = {session_reg, PRM_PAGE, load_index_reg};
+      ram_wdata = word_data;
+    end else begin
+      ram_addr  = {session_reg, write_base + {2'd0, word_reg}};
+      ram_wdata = word_data;
+    end
+  end
 
   mtoe_ram_sp #(
       .WIDTH (`MTOE_DATA_W),
@@ -482,10 +520,10 @@ module mtoe_tx_tmpl #(
       .MACRO (`MTOE_MACRO_RAM_2048X39)
   ) u_ram (
       .clk  (clk),
-      .en   (tr_en || write_now),
-      .we   (write_now),
+      .en   (tr_en || prm_drain || load_now || write_now),
+      .we   (prm_drain || write_now),
       .addr (ram_addr),
-      .wdata(word_data),
+      .wdata(ram_wdata),
       .rdata(tr_data)
   );
 

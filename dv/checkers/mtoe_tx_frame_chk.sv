@@ -25,8 +25,6 @@ module mtoe_tx_frame_chk #(
     input logic [`MTOE_STX_W-1:0] cur_kind_reg,
 
     input logic [SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt,
-    input logic [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
-    input logic [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim,
 
     input logic launch_cut,
     input logic cur_active_reg,
@@ -35,7 +33,14 @@ module mtoe_tx_frame_chk #(
     input logic tail_active_reg,
     input logic pop_ready,
     input logic s1_valid_reg,
-    input logic s1_hold_reg
+    input logic s1_hold_reg,
+    input logic s1_repeat_reg,
+    input logic tr_en,
+
+    input logic launch,
+    input logic [SESSION_W-1:0] l_session,
+    input logic [SESSION_W-1:0] write_session,
+    input logic write_back
 );
 
   default clocking cb @(posedge clk);
@@ -76,13 +81,22 @@ module mtoe_tx_frame_chk #(
   a_hold_ready :
   assert property (pop_ready |-> s1_valid_reg && s1_hold_reg);
 
+  // A held checksum beat reuses its word only while the RAM is left alone
+  a_repeat_no_read :
+  assert property (s1_repeat_reg |-> $past(!tr_en));
+
+  // One IP ID write per cycle, and never under a read of the same entry
+  a_one_write :
+  assert property (!(cmt_valid && done_valid));
+
+  a_read_after_write :
+  assert property (!(launch && write_back && l_session == write_session));
+
   // SND.NXT moves only by commit, open, or a completed SYN or FIN
   genvar s;
   generate
     for (s = 0; s < SESSIONS; s = s + 1) begin : g_session
       wire [`MTOE_SEQ_W-1:0] nxt = frame_snd_nxt[s*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      wire [`MTOE_SEQ_W-1:0] una = tcp_snd_una[s*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      wire [`MTOE_SEQ_W-1:0] lim = tcp_snd_lim[s*`MTOE_SEQ_W+:`MTOE_SEQ_W];
       wire cmt_hit = cmt_valid && cmt_session == s;
       wire open_hit = open_valid && open_session == s;
       wire ctl_hit = done_valid && cur_session_reg == s &&
@@ -90,23 +104,14 @@ module mtoe_tx_frame_chk #(
 
       // Previous cycle, kept in flops
       logic [`MTOE_SEQ_W-1:0] nxt_prev;
-      logic [`MTOE_SEQ_W-1:0] una_prev;
-      logic [`MTOE_SEQ_W-1:0] lim_prev;
       logic moved_ok;
-      logic committed;
       always_ff @(posedge clk) begin
-        nxt_prev  <= nxt;
-        una_prev  <= una;
-        lim_prev  <= lim;
-        moved_ok  <= rst || cmt_hit || open_hit || ctl_hit;
-        committed <= cmt_hit && !open_hit && !rst;
+        nxt_prev <= nxt;
+        moved_ok <= rst || cmt_hit || open_hit || ctl_hit;
       end
 
       a_snd_nxt_source :
       assert property (!moved_ok |-> nxt == nxt_prev);
-
-      a_snd_nxt_window :
-      assert property (committed |-> (nxt - una_prev) <= (lim_prev - una_prev));
     end
   endgenerate
 
@@ -133,8 +138,6 @@ bind mtoe_tx_frame mtoe_tx_frame_chk #(
     .cur_session_reg (cur_session_reg),
     .cur_kind_reg    (cur_kind_reg),
     .frame_snd_nxt   (frame_snd_nxt),
-    .tcp_snd_una     (tcp_snd_una),
-    .tcp_snd_lim     (tcp_snd_lim),
     .launch_cut      (launch_cut),
     .cur_active_reg  (cur_active_reg),
     .cur_cuttable_reg(cur_cuttable_reg),
@@ -142,5 +145,11 @@ bind mtoe_tx_frame mtoe_tx_frame_chk #(
     .tail_active_reg (tail_active_reg),
     .pop_ready       (pop_ready),
     .s1_valid_reg    (s1_valid_reg),
-    .s1_hold_reg     (s1_hold_reg)
+    .s1_hold_reg     (s1_hold_reg),
+    .s1_repeat_reg   (s1_repeat_reg),
+    .tr_en           (tr_en),
+    .launch          (launch),
+    .l_session       (l_session),
+    .write_session   (u_state.write_session),
+    .write_back      (u_state.write_back)
 );

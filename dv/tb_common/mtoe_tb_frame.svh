@@ -201,7 +201,7 @@
 
   // Session setup
   task automatic open_connection(int s, logic [31:0] isn);
-    build(s, 0, 0, 0);
+    build(s, 0, 1, 1);
     @(negedge clk);
     open_valid = 1;
     open_session = SESSION_W'(s);

@@ -427,7 +427,6 @@ module tb;
       .tcp_rcv_lim    (tcp_rcv_lim),
       .tcp_ts_recent  (tcp_ts_recent),
       .tcp_snd_una    (tcp_snd_una),
-      .tcp_snd_lim    (tcp_snd_lim),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)
   );

@@ -388,7 +388,6 @@ module tb;
       .tcp_rcv_lim    (rcv_lim_flat),
       .tcp_ts_recent  (ts_recent_flat),
       .tcp_snd_una    (snd_una_flat),
-      .tcp_snd_lim    (tcp_snd_lim),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)
   );
