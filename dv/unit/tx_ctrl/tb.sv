@@ -314,9 +314,23 @@ module tb;
       .tcp_rcv_lim    (tcp_rcv_lim),
       .tcp_ts_recent  (tcp_ts_recent),
       .tcp_snd_una    (tcp_snd_una),
-      .tcp_snd_lim    (tcp_snd_lim),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)
+  );
+
+  mtoe_tx_frame_window_chk #(
+      .SESSIONS (SESSIONS),
+      .SESSION_W(SESSION_W)
+  ) u_window_chk (
+      .clk          (clk),
+      .rst          (rst),
+      .cmt_valid    (cmt_valid),
+      .cmt_session  (cmt_session),
+      .open_valid   (open_valid),
+      .open_session (open_session),
+      .frame_snd_nxt(frame_snd_nxt),
+      .tcp_snd_una  (tcp_snd_una),
+      .tcp_snd_lim  (tcp_snd_lim)
   );
 
   // Reference model of what the frame engine owns
@@ -523,6 +537,7 @@ module tb;
 
   function automatic void compare(Frame got, input bytes_t exp, input string what);
     frames_checked++;
+    if (!got.user && got.data.size() >= 54) check_checksums(got.data, what);
     if (got.user) error($sformatf("%s: tuser set on a good frame", what));
     if (!got.keep_ok) error($sformatf("%s: bad tkeep pattern", what));
     if (got.data.size() != exp.size()) begin
@@ -551,6 +566,69 @@ module tb;
       end
     end
   endfunction
+
+  // Both checksums recomputed over the bytes as received, whatever the template held
+  function automatic void check_checksums(input bytes_t f, input string what);
+    int ip_at = (f[12] == 8'h81 && f[13] == 8'h00) ? 18 : 14;
+    int ip_len = int'(f[ip_at] & 8'h0F) * 4;
+    int total = {f[ip_at+2], f[ip_at+3]};
+    int tcp_at = ip_at + ip_len;
+    logic [31:0] acc;
+    if (f.size() != ip_at + total) begin
+      error($sformatf("%s: IP total length %0d for a %0d-byte frame", what, total, f.size()));
+      return;
+    end
+    if (fold(sum_bytes(f, ip_at, ip_len, 0)) != 16'hFFFF) error({what, ": bad IP checksum"});
+    acc = 32'(total - ip_len) + 32'd6;
+    acc = sum_bytes(f, ip_at + 12, 8, acc);
+    if (fold(sum_bytes(f, tcp_at, total - ip_len, acc)) != 16'hFFFF) begin
+      error({what, ": bad TCP checksum"});
+    end
+  endfunction
+
+  // SYN-ACK of a simultaneous open: the SYN slot is rebuilt with the options
+  // agreed with the peer's SYN, then sent with SYN and ACK
+  task automatic check_synack(int s, bit ts_ok, bit ws_ok, string what);
+    bytes_t none;
+    bytes_t exp;
+    Frame f;
+    bit has_ts = p_req_ts[s] && ts_ok;
+    bit has_ws = p_req_ws[s] && ws_ok;
+    bit req_ws = p_req_ws[s];
+    build(s, 0, ts_ok, ws_ok);
+    if (tr_syn_ts[s] !== has_ts || tr_syn_ws[s] !== has_ws) begin
+      error($sformatf("%s: published SYN options ts %0b ws %0b", what, tr_syn_ts[s], tr_syn_ws[s]));
+    end
+
+    // The frame builder takes the window-scale option from the request
+    p_req_ws[s] = has_ws;
+    exp = build_frame(
+        s,
+        1,
+        8'h12,
+        st_snd_una[s],
+        st_rcv_nxt[s],
+        window_of(
+            s, 1
+        ),
+        m_ip_id[s],
+        has_ts,
+        ts_now,
+        st_ts_recent[s],
+        none
+    );
+    p_req_ws[s] = req_ws;
+    ctl(s, `MTOE_CTL_SYN);
+    get_frame(f);
+    compare(f, exp, what);
+    m_ip_id[s]++;
+    m_snd_nxt[s] = st_snd_una[s] + 1;
+    tick(2);
+    if (frame_snd_nxt[s*32+:32] !== m_snd_nxt[s]) begin
+      error($sformatf("%s: SND.NXT %08x, expected %08x", what, frame_snd_nxt[s*32+:32], m_snd_nxt[s]
+            ));
+    end
+  endtask
 
   // Test steps
   task automatic check_ctl(int s, int kind, logic [31:0] seq, string what);
@@ -811,6 +889,16 @@ module tb;
     check_ctl(s, `MTOE_CTL_SYN, 0, $sformatf("SYN s%0d", s));
     if (frame_snd_nxt[s*32+:32] !== isn + 1) error($sformatf("SYN s%0d: SND.NXT not ISN+1", s));
 
+    // Simultaneous open: the peer's SYN crossed ours
+    st_state[s] = `MTOE_ST_SYN_RECEIVED;
+    st_rcv_nxt[s] = 32'hA000_0001 + 32'(s * 77);
+    st_ts_recent[s] = 32'h3300_0000 + 32'(s);
+    st_rcv_lim[s] = st_rcv_nxt[s] + 32'd65535;
+    for (int k = 0; k < 4; k++) begin
+      ts_now += 7;
+      check_synack(s, k[0], k[1], $sformatf("SYN-ACK s%0d ts_ok %0d ws_ok %0d", s, k[0], k[1]));
+    end
+
     // Handshake settled
     st_state[s] = `MTOE_ST_ESTABLISHED;
     st_snd_una[s] = isn + 1;
@@ -843,6 +931,16 @@ module tb;
 
     for (int s = 0; s < TEST_SESSIONS; s++) configure(s, 300 + 17 * s);
     for (int s = 0; s < TEST_SESSIONS; s++) connect(s);
+
+    // Parameter writes at the full bus rate while frames run, then a session built from them
+    fork
+      begin
+        for (int i = 0; i < 150; i++) begin
+          prm_write(6 + i % 3, `MTOE_REG_PEER_MAC_LO + 12'(4 * (i % 8)), 32'(i * 32'h9E37_79B9));
+        end
+        configure(5, 200);
+      end
+    join_none
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin
       for (int phase = 0; phase < ((mode == MODE_PACED) ? PACE_PERIOD : 1); phase++) begin
@@ -879,6 +977,11 @@ module tb;
       cut_once(3, 2, $sformatf("m%0d cut once 2", mode));
       fast_behind_order(1, 2, $sformatf("m%0d fast behind order", mode));
     end
+
+    wait fork;
+    connect(5);
+    check_ctl(5, `MTOE_CTL_ACK, 0, "ACK s5");
+    for (int t = 0; t < 4; t++) check_order(5, t, 1, $sformatf("s5 order type %0d", t));
 
     // Duplicate ACKs are owed one frame each
     begin
