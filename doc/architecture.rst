@@ -59,10 +59,10 @@ Units
      - What it does
    * - Template and header builder
      - ``mtoe_tx_tmpl``, ``mtoe_tx_frame``
-     - Builds one header template per session and message type from host
-       parameters. Sends every frame, stamps SEQ, ACK, window, IP ID and
-       timestamps, finishes both checksums and realigns payload behind the
-       header. Owns SND.NXT and the IP ID.
+     - Keeps the host's header parameters and builds a SYN and a control
+       template per session. Sends every frame, stamps SEQ, ACK, window,
+       IP ID, IP total length and timestamps, finishes both checksums and
+       realigns payload behind the header. Owns SND.NXT and the IP ID.
    * - Speculative transmit controller
      - ``mtoe_tx_spec``
      - Takes order start, payload, late fields, commit and abort. Stages
@@ -174,14 +174,32 @@ dropped.
 Transmit path
 -------------
 
-``mtoe_tx_tmpl`` keeps six template slots per session: SYN, control and
-four order message types, each up to ten 64-bit words. With each slot it
-keeps the IP header checksum for IP ID zero and the partial TCP checksum
-over the static fields and the pseudo-header, including that message
-type's TCP length. OPEN builds only the SYN slot. The control and order
-slots are built once the SYN-ACK has been accepted and the options are
-settled, and the handshake ACK and ``order_ready`` wait for that build, so
-no frame ever reads a slot that is being written. The transmit header is
+``mtoe_tx_tmpl`` keeps two template slots per session, SYN and control,
+each up to ten 64-bit words, in a RAM of 64 words per session. Eight more
+words of each session hold the host's header parameters, one register per
+word, so a parameter write never needs a read-modify-write. A build reads
+them back in eight free cycles, sums the checksum terms and writes the
+slot. Each slot holds the IP header checksum for IP ID zero and the
+partial TCP checksum over the static fields and the pseudo-header, both
+for a frame without payload. Orders and retransmissions use the control
+slot, and the frame engine stamps the IP total length and adds the payload
+length to both checksums. A change of a message length therefore never
+needs a rebuild. OPEN builds only the SYN slot. The control slot is built
+once the SYN-ACK has been accepted and the options are settled, and the
+handshake ACK and ``order_ready`` wait for that build, so no frame ever
+reads a slot that is being written. In a simultaneous open the SYN slot
+is rebuilt with only the options the peer's SYN carried before the
+SYN-ACK goes out. Only what the frame engine needs for every session at
+once stays in flops: VLAN present, timestamps on, the window shift and the
+SYN options, 8 bits per session.
+
+The frame engine keeps SND.NXT in flops, because the session engine, the
+timers and the speculative controller read it for every session at once.
+The IP ID and FIN-sent bits live in a 32 x 17 regfile, read when a frame
+is launched and written back with the stamped IP ID plus one when a frame
+completes or an order commits. OPEN marks a session fresh in a flop
+instead of writing the regfile, so the one write port stays free for the
+frame that ends in the same cycle. The transmit header is
 54, 58 (VLAN), 66 (timestamps) or 70 bytes (both), payload follows right
 after it, and the checksum beat is beat 6 in all four variants (TCP
 checksum at bytes 50 and 51, or 54 and 55 with VLAN).
@@ -428,7 +446,7 @@ Only active open is supported. OPEN loads the host's ISN, builds the SYN
 slot and sends a SYN with MSS, window scale and timestamp options. A
 SYN-ACK that acknowledges ISN + 1 moves the session to ESTABLISHED,
 records the peer's ISN, MSS, scale and TSval, and starts the build of the
-control and order slots with the options the peer agreed to. CLOSE waits
+control slot with the options the peer agreed to. CLOSE waits
 until no order is in flight, then sends FIN. The engine implements
 FIN-WAIT-1, FIN-WAIT-2, CLOSING, TIME-WAIT, CLOSE-WAIT and LAST-ACK, and
 TIME-WAIT lasts a host-set 2 MSL. ABORT sends the RST described above,
@@ -457,10 +475,15 @@ Memories
      - 1,024 x 31 bits
      - ``fakeram7_2048x39``
      - single
-   * - Templates
-     - 32 sessions x 6 slots x 10 words x 64 bits
+   * - Templates and header parameters
+     - 32 sessions x 64 words x 64 bits (2 slots of 10 words, 8 parameter
+       words)
      - 2 x ``fakeram7_2048x39`` side by side
      - single
+   * - IP ID and FIN sent
+     - 32 x 17 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
    * - Session state
      - 32 x 512 bits
      - 2 x ``fakeram7_64x256`` side by side
@@ -474,7 +497,8 @@ Memories
      - 6 x ``fakeregfile_32x46``
      - 1R1W
 
-Anything of 4,096 bits or less stays in flops. Every RAM sits behind
+Anything of 4,096 bits or less stays in flops, except the IP ID table,
+which is read for one session at a time and takes one regfile macro. Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 

@@ -96,7 +96,7 @@ Ports
    * - ``s_start_type``
      - in
      - 2
-     - Message type, which selects the template slot and the length.
+     - Message type, which selects the message length.
    * - ``s_order_tdata``, ``s_order_tkeep``
      - in
      - 64, 8
@@ -224,6 +224,18 @@ or 58 bytes) are sent unpadded, and the MAC pads them. A SYN carries its
 options in the order NOP, NOP, timestamps (when requested), MSS, then NOP,
 window scale (when requested), so TSval and TSecr sit at the same bytes as
 in every later frame.
+
+In a simultaneous open the engine answers the peer's SYN with a SYN-ACK.
+It is the SYN frame with flags SYN and ACK, SEQ equal to the ISN, ACK
+equal to RCV.NXT and an unscaled window. Before it is sent the SYN slot
+is rebuilt so that it carries only the options agreed with the peer's SYN
+(RFC 7323 sections 2.2 and 3.2). MSS is always present. Window scale is
+present only if it was requested and the peer's SYN carried it, and
+timestamps likewise. With timestamps on, TSecr is TS.Recent. A SYN
+retransmitted after that rebuild carries the same reduced options. For
+example, a session that requests both options and meets a SYN without
+timestamps sends a 70-byte SYN-ACK (MSS and window scale, no VLAN tag)
+whose TCP header is 28 bytes.
 
 The arbiter grants frames in this class order: an order, a fast
 retransmission, an RTO retransmission, then control segments round-robin
@@ -656,7 +668,7 @@ Published state
        of any length can be linked.
    * - ``tmpl_ready``
      - ``mtoe_conn_mgr``
-     - The control and order slots of the session are built for the
+     - The control slot of the session is built for the
        current connection. Cleared by OPEN.
    * - ``conn_closing``
      - ``mtoe_conn_mgr``
@@ -698,10 +710,15 @@ Only one command is in progress at a time.
 * ``lk_cmd_*`` to ``mtoe_rx_lookup``: a one-cycle pulse to insert the staged
   key as the session's entry or to delete the entry, answered by a
   one-cycle ``lk_cmd_done`` with ``lk_cmd_refuse``.
-* ``bld_*`` to ``mtoe_tx_tmpl``: a valid/ready build request, ``bld_full``
-  low for the SYN slot alone and high for the control and four order slots
-  with the settled options (``bld_ts_ok``, ``bld_ws_ok``), answered by a
-  one-cycle ``bld_done``.
+* ``bld_*`` to ``mtoe_tx_tmpl``: a valid/ready build request answered by
+  a one-cycle ``bld_done``. With ``bld_full`` low it builds the SYN slot,
+  and each requested option is kept only where ``bld_ts_ok`` or
+  ``bld_ws_ok`` allows it. OPEN and BUILD set both high, and the rebuild
+  before a SYN-ACK sets them to what the peer's SYN carried. With
+  ``bld_full`` high it builds the control slot with the settled options.
+  ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
+  cycle before ``bld_done``. A SYN-ACK must not be requested before the
+  rebuild's ``bld_done``.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
@@ -713,7 +730,7 @@ Only one command is in progress at a time.
 
 ``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
 one-cycle ``est_*`` pulse carrying the settled options, and
-``mtoe_conn_mgr`` then builds the control and order slots and sets
+``mtoe_conn_mgr`` then builds the control slot and sets
 ``tmpl_ready``.
 
 Receive path
@@ -846,7 +863,16 @@ used. One read is in progress
 at a time.
 
 Inside the transmit path, ``tr_*`` reads the template RAM (data one cycle
-after the address) and ``fs_*`` passes the next frame from the arbiter to
+after the address). Every slot other than SYN reads the control template,
+because templates carry no payload length. The frame engine stamps the IP
+total length and adds the payload length to both checksums, taking the
+length from ``ord_len`` or ``fs_len``. Template reads always get the RAM
+port. Parameter writes are queued (up to 16) and written in cycles without
+a template read, and a build reads the parameters back only when no write
+is queued, so a build started after a write always sees it. Reads for one
+frame come in one run of at most ten cycles, two frames can meet only at a
+cut, and a held checksum beat reuses its template word, so the queue never
+fills at the parameter bus rate of one write in two cycles. and ``fs_*`` passes the next frame from the arbiter to
 the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
