@@ -869,10 +869,12 @@ total length and adds the payload length to both checksums, taking the
 length from ``ord_len`` or ``fs_len``. Template reads always get the RAM
 port. Parameter writes are queued (up to 16) and written in cycles without
 a template read, and a build reads the parameters back only when no write
-is queued, so a build started after a write always sees it. Reads for one
-frame come in one run of at most ten cycles, two frames can meet only at a
-cut, and a held checksum beat reuses its template word, so the queue never
-fills at the parameter bus rate of one write in two cycles. and ``fs_*`` passes the next frame from the arbiter to
+is queued, so a build started after a write always sees it. Template reads
+run at most a few beats ahead of the MAC, and a held checksum beat reuses
+its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
+therefore leaves more free cycles than the parameter bus can fill at one
+write in two cycles, so the queue cannot overflow. A MAC that takes a beat
+every cycle can overflow it under a long burst of parameter writes. and ``fs_*`` passes the next frame from the arbiter to
 the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
