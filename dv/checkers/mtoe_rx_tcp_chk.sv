@@ -26,6 +26,8 @@ module mtoe_rx_tcp_chk #(
     input logic [                WORD_W-1:0] d_word_reg,
     input logic                              vd_valid,
     input logic [             SESSION_W-1:0] vd_session,
+    input logic                              synrcv_valid,
+    input logic [             SESSION_W-1:0] synrcv_session,
     input logic                              tcmd_push,
     input logic                              tcmd_full,
     input logic                              exc_push,
@@ -92,6 +94,12 @@ module mtoe_rx_tcp_chk #(
 
   verdict_per_segment :
   assert property (@(posedge clk) disable iff (rst) !verdict_error);
+
+  // The SYN-ACK rebuild is asked for only as the session enters SYN-RECEIVED
+  synrcv_in_syn_received :
+  assert property (@(posedge clk) disable iff (rst)
+      synrcv_valid |->
+      (tcp_state[synrcv_session*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_RECEIVED));
 
   verdicts_bounded :
   assert property (@(posedge clk) disable iff (rst) pending.size() <= 2);
@@ -164,35 +172,37 @@ bind mtoe_rx_tcp mtoe_rx_tcp_chk #(
     .SESSION_W(SESSION_W),
     .WORD_W   (WORD_W)
 ) u_rx_tcp_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .take         (take),
-    .take_seg     (take_seg),
-    .sev_valid    (sev_valid),
-    .sev_ready    (sev_ready),
-    .hev_valid    (hev_valid),
-    .hev_ready    (hev_ready),
-    .tev_valid    (tev_valid),
-    .tev_ready    (tev_ready),
-    .sev_session  (sev_session),
-    .w_valid_reg  (w_valid_reg),
-    .w_session_reg(w_session_reg),
-    .w_word_reg   (w_word_reg),
-    .d_valid_reg  (d_valid_reg),
-    .d_session    (d_session),
-    .d_state_reg  (d_state_reg),
-    .d_word_reg   (d_word_reg),
-    .vd_valid     (vd_valid),
-    .vd_session   (vd_session),
-    .tcmd_push    (w_valid_reg && (w_tcmd_valid != 0)),
-    .tcmd_full    (tcmd_full),
-    .exc_push     (w_valid_reg && (w_exc_valid != 0)),
-    .exc_full     (exc_full),
-    .w_state_reg  (w_state_reg),
-    .w_rcv_wnd    (w_rcv_wnd),
-    .w_rcv_wnd_cfg(w_rcv_wnd_cfg),
-    .tcp_state    (tcp_state),
-    .tcp_rcv_lim  (tcp_rcv_lim),
-    .tcp_snd_una  (tcp_snd_una),
-    .frame_snd_nxt(frame_snd_nxt)
+    .clk           (clk),
+    .rst           (rst),
+    .take          (take),
+    .take_seg      (take_seg),
+    .sev_valid     (sev_valid),
+    .sev_ready     (sev_ready),
+    .hev_valid     (hev_valid),
+    .hev_ready     (hev_ready),
+    .tev_valid     (tev_valid),
+    .tev_ready     (tev_ready),
+    .sev_session   (sev_session),
+    .w_valid_reg   (w_valid_reg),
+    .w_session_reg (w_session_reg),
+    .w_word_reg    (w_word_reg),
+    .d_valid_reg   (d_valid_reg),
+    .d_session     (d_session),
+    .d_state_reg   (d_state_reg),
+    .d_word_reg    (d_word_reg),
+    .vd_valid      (vd_valid),
+    .vd_session    (vd_session),
+    .synrcv_valid  (synrcv_valid),
+    .synrcv_session(synrcv_session),
+    .tcmd_push     (w_valid_reg && (w_tcmd_valid != 0)),
+    .tcmd_full     (tcmd_full),
+    .exc_push      (w_valid_reg && (w_exc_valid != 0)),
+    .exc_full      (exc_full),
+    .w_state_reg   (w_state_reg),
+    .w_rcv_wnd     (w_rcv_wnd),
+    .w_rcv_wnd_cfg (w_rcv_wnd_cfg),
+    .tcp_state     (tcp_state),
+    .tcp_rcv_lim   (tcp_rcv_lim),
+    .tcp_snd_una   (tcp_snd_una),
+    .frame_snd_nxt (frame_snd_nxt)
 );
