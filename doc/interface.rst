@@ -453,7 +453,11 @@ MSS. While the session is in SYN-RECEIVED:
   window, ACK beyond SND.NXT) is answered with the SYN-ACK instead, for
   example a retransmission of the peer's SYN;
 * an acceptable ACK that acknowledges our SYN (SEG.ACK = ISS + 1) moves
-  the session to ESTABLISHED and sets SND.WND, SND.WL1 and SND.WL2 from it;
+  the session to ESTABLISHED and sets SND.WND, SND.WL1 and SND.WL2 from it.
+  Delivery decides at header time, while the session is still in
+  SYN-RECEIVED, so data carried on this ACK is not delivered. It is
+  dropped as OUT_OF_ORDER with a duplicate ACK, and the peer sends it
+  again;
 * the peer's own SYN-ACK (SEG.SEQ + 1 = RCV.NXT, no data, no FIN) is taken
   as that ACK. Its window is not scaled, and an ACK is sent for it;
 * a segment with ACK at or below ISS is answered with a RST whose SEQ is
