@@ -51,6 +51,11 @@ module tb;
   logic [SESSION_W-1:0] est_session = '0;
   logic est_ts_ok = 1'b0;
   logic est_ws_ok = 1'b0;
+  logic synrcv_valid = 1'b0;
+  logic [SESSION_W-1:0] synrcv_session = '0;
+  logic synrcv_ts_ok = 1'b0;
+  logic synrcv_ws_ok = 1'b0;
+  wire [SESSIONS-1:0] synack_ready;
   logic [SESSIONS*4-1:0] tcp_state = '0;
   logic spec_busy = 1'b0;
   logic [SESSION_W-1:0] spec_busy_session = '0;
@@ -110,11 +115,11 @@ module tb;
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
-      .synrcv_valid     (1'b0),
-      .synrcv_session   ({SESSION_W{1'b0}}),
-      .synrcv_ts_ok     (1'b0),
-      .synrcv_ws_ok     (1'b0),
-      .synack_ready     (),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
+      .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
       .spec_busy_session(spec_busy_session),
@@ -403,6 +408,41 @@ module tb;
     expect_trace('{"build full"}, 3, "settle");
     check(trace.size() == 1 && trace[0].data == 32'd2, "options of the full build");
     check(tmpl_ready[3], "tmpl_ready after the full build");
+    trace.delete();
+
+    // Simultaneous open: the SYN slot is rebuilt with the options of the
+    // peer's SYN before synack_ready rises, and OPEN clears it again
+    command(`MTOE_CMD_INSERT, 6, 0, `MTOE_REFUSE_NONE, "insert for simultaneous open");
+    command(`MTOE_CMD_OPEN, 6, 32'h600, `MTOE_REFUSE_NONE, "open for simultaneous open");
+    check(!synack_ready[6], "synack_ready before the peer's SYN");
+    trace.delete();
+    set_state(6, `MTOE_ST_SYN_RECEIVED);
+    synrcv_valid   = 1'b1;
+    synrcv_session = 6;
+    synrcv_ts_ok   = 1'b0;
+    synrcv_ws_ok   = 1'b1;
+    step();
+    synrcv_valid = 1'b0;
+    check(!synack_ready[6], "synack_ready before the rebuild");
+    step(60);
+    expect_trace('{"build syn"}, 6, "SYN-ACK rebuild");
+    check(trace.size() == 1 && trace[0].data == 32'd1, "options of the SYN-ACK rebuild");
+    check(synack_ready[6], "synack_ready after the rebuild");
+    check(!tmpl_ready[6], "tmpl_ready in SYN-RECEIVED");
+    trace.delete();
+    set_state(6, `MTOE_ST_ESTABLISHED);
+    est_valid   = 1'b1;
+    est_session = 6;
+    est_ts_ok   = 1'b0;
+    est_ws_ok   = 1'b1;
+    step();
+    est_valid = 1'b0;
+    step(60);
+    expect_trace('{"build full"}, 6, "settle after simultaneous open");
+    check(tmpl_ready[6], "tmpl_ready after simultaneous open");
+    set_state(6, `MTOE_ST_CLOSED);
+    command(`MTOE_CMD_OPEN, 6, 32'h700, `MTOE_REFUSE_NONE, "reopen");
+    check(!synack_ready[6] && !tmpl_ready[6], "OPEN clears synack_ready and tmpl_ready");
     trace.delete();
 
     // Handshakes of many sessions settling back to back are all built, one
