@@ -545,14 +545,32 @@ in a row:
     t+4     beat 1
     t+6     beat 2
     t+8     beat 3
-    t+10    beat 4        last late field taken
-    t+11                  fold, first cycle
-    t+12    beat 5        fold done, resolution asked, commit applied
+    t+10    beat 4        last late field taken, old and new words reduced
+    t+11                  fold accumulated, end-around add
+    t+12    beat 5        payload sum final, resolution asked, commit applied
     t+13                  beat 6 (checksum) presented
 
 So a late field taken by t+10 has exactly the two cycles its fold needs.
 The 10-cycle figure itself comes from the wire: 8 bytes of preamble and 48
 header bytes go out before the checksum bytes.
+
+The payload sum is a two-stage pipeline, and a payload beat and a fold
+take the same path. In the cycle a beat is staged, its four 16-bit words
+go through two carry-save adders and leave as a sum and a carry word. A
+late field for a summed flop beat does the same with its terms ~m and m'
+(RFC 1624 section 3), eight words through four carry-save levels after the
+16:1 read of the old beat. In the next cycle the running sum and the two
+pairs (five words) pass three more carry-save levels, and one 16-bit add
+with end-around carry closes the loop. Carries out of bit 15 are rotated
+into bit 0 at every level, because 2^16 is 1 modulo 2^16 - 1, so every
+word stays 16 bits wide. The carry-save pair is zero only when every
+operand is zero, so the result is bit for bit the plain one's complement
+sum, including the choice between 0x0000 and 0xFFFF.
+
+Both paths therefore finish two cycles after their input, as before. The
+last payload beat taken in t+10 and a late field taken in t+10 are both in
+the sum in t+12, when beat 5 is accepted in the worst phase. Every row of
+the deadline table in the interface specification holds unchanged.
 
 Receive latency
 ~~~~~~~~~~~~~~~

@@ -59,7 +59,6 @@ module mtoe_tx_spec_stage (
   // One overlay entry per cycle from t to t+10, so every late field in the
   // guaranteed window finds room even if each one names a different beat.
   localparam OVERLAY = 11;
-  localparam SUM_W = 20;
 
   // Byte mask to bit mask
   function [DATA_W-1:0] bit_mask;
@@ -291,71 +290,98 @@ module mtoe_tx_spec_stage (
 
   assign rd_data = rd_from_ram_reg ? (rd_bypass_reg ? rd_bypass_data_reg : ram_rdata) : rd_flop_reg;
 
-  // Fold stage: old and new value of a summed flop beat
-  reg                  fold_valid_reg;
-  reg     [DATA_W-1:0] fold_old_reg;
-  reg     [DATA_W-1:0] fold_new_reg;
-  reg     [ WORDS-1:0] fold_words_reg;
+  // Carry-save reduction modulo 2^16 - 1
+  //
+  // We sum in carry-save form so that no carry ripples before the final
+  // add. The carry out of bit 15 weighs 2^16, which is 1 modulo 2^16 - 1, so
+  // each carry vector is rotated rather than widened. The pair is zero only
+  // if every operand is, which keeps the +0 and -0 cases as a plain sum.
+  function [2*CSUM_W-1:0] csa;
+    input [CSUM_W-1:0] a;
+    input [CSUM_W-1:0] b;
+    input [CSUM_W-1:0] c;
+    reg [CSUM_W-1:0] majority;
+    begin
+      majority = (a & b) | (a & c) | (b & c);
+      csa = {majority[CSUM_W-2:0], majority[CSUM_W-1], a ^ b ^ c};
+    end
+  endfunction
 
-  wire    [DATA_W-1:0] fold_old = stage_reg[late_slot];
-  wire    [DATA_W-1:0] fold_new = (late_data & late_bits) | (fold_old & ~late_bits);
+  // Beat words, reduced to two in the cycle they are staged
+  wire [2*CSUM_W-1:0] beat_first = csa(
+      word_of(pay_merged, 0), word_of(pay_merged, 1), word_of(pay_merged, 2)
+  );
+  wire [2*CSUM_W-1:0] beat_pair = csa(
+      beat_first[CSUM_W-1:0], beat_first[2*CSUM_W-1:CSUM_W], word_of(pay_merged, 3)
+  );
 
-  integer              fold_word;
-  integer              sum_word;
-  always @(posedge clk) begin
-    if (field_fold) begin
-      fold_old_reg <= fold_old;
-      fold_new_reg <= fold_new;
-      for (fold_word = 0; fold_word < WORDS; fold_word = fold_word + 1) begin
-        fold_words_reg[fold_word] <= |late_bytes[fold_word*2+:2];
+  // Fold terms ~m and m' of each changed word, reduced to two
+  wire [DATA_W-1:0] fold_old = stage_reg[late_slot];
+  wire [DATA_W-1:0] fold_new = (late_data & late_bits) | (fold_old & ~late_bits);
+
+  reg [CSUM_W-1:0] fold_term[0:2*WORDS-1];
+  integer fold_word;
+  always @(*) begin
+    for (fold_word = 0; fold_word < WORDS; fold_word = fold_word + 1) begin
+      if (|late_bytes[fold_word*2+:2]) begin
+        fold_term[2*fold_word]   = ~word_of(fold_old, fold_word);
+        fold_term[2*fold_word+1] = word_of(fold_new, fold_word);
+      end else begin
+        fold_term[2*fold_word]   = {CSUM_W{1'b0}};
+        fold_term[2*fold_word+1] = {CSUM_W{1'b0}};
       end
     end
   end
 
-  // Sum stage: the merged beat as it was staged
-  reg              sum_valid_reg;
-  reg              sum_last_reg;
-  reg [DATA_W-1:0] sum_beat_reg;
+  wire [2*CSUM_W-1:0] fold_a = csa(fold_term[0], fold_term[1], fold_term[2]);
+  wire [2*CSUM_W-1:0] fold_b = csa(fold_term[3], fold_term[4], fold_term[5]);
+  wire [2*CSUM_W-1:0] fold_c = csa(
+      fold_a[CSUM_W-1:0], fold_a[2*CSUM_W-1:CSUM_W], fold_b[CSUM_W-1:0]
+  );
+  wire [2*CSUM_W-1:0] fold_d = csa(fold_b[2*CSUM_W-1:CSUM_W], fold_term[6], fold_term[7]);
+  wire [2*CSUM_W-1:0] fold_e = csa(
+      fold_c[CSUM_W-1:0], fold_c[2*CSUM_W-1:CSUM_W], fold_d[CSUM_W-1:0]
+  );
+  wire [2*CSUM_W-1:0] fold_pair = csa(
+      fold_e[CSUM_W-1:0], fold_e[2*CSUM_W-1:CSUM_W], fold_d[2*CSUM_W-1:CSUM_W]
+  );
 
-  always @(posedge clk) begin
-    if (pay_valid) begin
-      sum_beat_reg <= pay_merged;
-    end
-  end
+  // Reduced pairs, zero when there is nothing to add
+  reg sum_last_reg;
+  reg fold_valid_reg;
+  reg [CSUM_W-1:0] beat_sum_reg;
+  reg [CSUM_W-1:0] beat_carry_reg;
+  reg [CSUM_W-1:0] fold_sum_reg;
+  reg [CSUM_W-1:0] fold_carry_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      sum_valid_reg  <= 1'b0;
       sum_last_reg   <= 1'b0;
       fold_valid_reg <= 1'b0;
+      beat_sum_reg   <= {CSUM_W{1'b0}};
+      beat_carry_reg <= {CSUM_W{1'b0}};
+      fold_sum_reg   <= {CSUM_W{1'b0}};
+      fold_carry_reg <= {CSUM_W{1'b0}};
     end else begin
-      sum_valid_reg  <= pay_valid;
       sum_last_reg   <= pay_valid && pay_last;
       fold_valid_reg <= field_fold;
+      beat_sum_reg   <= pay_valid ? beat_pair[CSUM_W-1:0] : {CSUM_W{1'b0}};
+      beat_carry_reg <= pay_valid ? beat_pair[2*CSUM_W-1:CSUM_W] : {CSUM_W{1'b0}};
+      fold_sum_reg   <= field_fold ? fold_pair[CSUM_W-1:0] : {CSUM_W{1'b0}};
+      fold_carry_reg <= field_fold ? fold_pair[2*CSUM_W-1:CSUM_W] : {CSUM_W{1'b0}};
     end
   end
 
-  // One's complement accumulate; a fold adds ~m + m' per changed sum_word
+  // Accumulate: five operands to two, then one add with end-around carry
   reg [CSUM_W-1:0] psum_reg;
-  reg              payload_ok_reg;
-  reg [ SUM_W-1:0] sum_wide;
-  always @(*) begin
-    sum_wide = {{(SUM_W - CSUM_W) {1'b0}}, psum_reg};
-    for (sum_word = 0; sum_word < WORDS; sum_word = sum_word + 1) begin
-      if (sum_valid_reg) begin
-        sum_wide = sum_wide + {{(SUM_W - CSUM_W) {1'b0}}, word_of(sum_beat_reg, sum_word)};
-      end
-      if (fold_valid_reg && fold_words_reg[sum_word]) begin
-        sum_wide = sum_wide + {{(SUM_W - CSUM_W) {1'b0}}, word_of(fold_new_reg, sum_word)} +
-            {{(SUM_W - CSUM_W) {1'b0}}, ~word_of(fold_old_reg, sum_word)};
-      end
-    end
-  end
+  reg payload_ok_reg;
 
-  // End-around carry, selecting between the sum and the sum plus one
-  wire [CSUM_W:0]   carry_sum = {1'b0, sum_wide[CSUM_W-1:0]} + {{(2 * CSUM_W - SUM_W + 1) {1'b0}}, sum_wide[SUM_W-1:CSUM_W]};
-  wire [CSUM_W-1:0] carry_sum_inc = carry_sum[CSUM_W-1:0] + 1'b1;
-  wire [CSUM_W-1:0] psum_next = carry_sum[CSUM_W] ? carry_sum_inc : carry_sum[CSUM_W-1:0];
+  wire [2*CSUM_W-1:0] acc_a = csa(psum_reg, beat_sum_reg, beat_carry_reg);
+  wire [2*CSUM_W-1:0] acc_b = csa(acc_a[CSUM_W-1:0], acc_a[2*CSUM_W-1:CSUM_W], fold_sum_reg);
+  wire [2*CSUM_W-1:0] acc_pair = csa(acc_b[CSUM_W-1:0], acc_b[2*CSUM_W-1:CSUM_W], fold_carry_reg);
+  wire [CSUM_W:0] acc_total = {1'b0, acc_pair[CSUM_W-1:0]} + {1'b0, acc_pair[2*CSUM_W-1:CSUM_W]};
+  wire [CSUM_W-1:0] acc_total_inc = acc_pair[CSUM_W-1:0] + acc_pair[2*CSUM_W-1:CSUM_W] + 1'b1;
+  wire [CSUM_W-1:0] psum_next = acc_total[CSUM_W] ? acc_total_inc : acc_total[CSUM_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -366,7 +392,7 @@ module mtoe_tx_spec_stage (
       payload_ok_reg <= 1'b0;
     end else begin
       psum_reg <= psum_next;
-      if (sum_valid_reg && sum_last_reg) begin
+      if (sum_last_reg) begin
         payload_ok_reg <= 1'b1;
       end
     end
