@@ -231,12 +231,29 @@ B - 11 cycles late, and its beat 0 reaches an idle link in
 t + 2 + max(0, B - 11). Messages of up to 88 bytes meet the 2-cycle
 start-to-wire figure.
 
-``order_ready`` for a session is high when the session is ESTABLISHED or
-CLOSE-WAIT, its templates are built, and its longest message fits under
-all three limits (64 pages per session, free pages in the pool, and the
-peer's window). A start for a session that is not ready is accepted and
-answered with REFUSED at once, so one closed window never blocks the
-shared order channel.
+``order_ready`` has one bit per session and message type. A type's bit is
+high when the session is ESTABLISHED or CLOSE-WAIT, its templates are
+built, and that type's own message fits under all three limits (64 pages
+per session, free pages in the pool, and the peer's window). A start whose
+bit is low is accepted and answered with REFUSED at once, so one closed
+window never blocks the shared order channel, and a short message can go
+out while a long one of the same session waits.
+
+The controller keeps the four message lengths of every session in flops,
+because all 128 of them are compared every cycle. Each entry holds the
+length minus one, or all ones for a length that cannot be started (zero
+or over 1,024 bytes). With that form the page count minus one is bits 9:8,
+the last beat is bits 9:3 and the last tkeep is a decode of bits 2:0, so
+the start cycle reads one entry and its ready bit (a 128:1 select) and
+needs no add on the way to the launch and to the payload checks. Per
+session we compute the window room (send limit minus SND.NXT) once. Each
+type then needs only an 11-bit compare of the room's low bits with its
+length, because subtracting a length below 2048 can only flip bit 31 of
+the room through a borrow that runs over zeros in bits 30:11. The page
+cap and the pool are clamped to four pages, so their checks are 3-bit
+compares. The index of the longest startable type of each session is
+kept beside the table (updated the cycle after a length write) for
+``wnd_blocked``.
 
 Transmit arbitration
 ~~~~~~~~~~~~~~~~~~~~
@@ -530,6 +547,12 @@ Start to wire
 
 If a control frame or a retransmission is in flight, it is cut and the
 order's beat 0 follows in the cycle after the cut beat is accepted.
+
+The start cycle is kept short on purpose. The controller selects one
+length-table entry and its ready bit by session and type, decodes the last
+beat, the last tkeep and the launch-at-once bit from that entry without an
+add, and hands the launch to the frame engine, which registers the
+template read. The session's SND.NXT is selected only into registers.
 
 Late fields and the checksum beat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -663,8 +663,9 @@ Published state
      - CLOSE has been requested. No new order is started on the session.
    * - ``wnd_blocked``
      - ``mtoe_tx_spec``
-     - ``order_ready`` is low only because the peer's window is too small.
-       The timers send window probes at the RTO interval while it is high.
+     - The ``order_ready`` bit of the session's longest startable type is
+       low only because the peer's window is too small. The timers send
+       window probes at the RTO interval while it is high.
    * - ``ts_now``
      - ``mtoe_timers``
      - The TSval clock, one count per ``TS_DIV`` microsecond ticks.

@@ -280,7 +280,6 @@ module mtoe_top #(
   wire                               tev_limit;
   wire [             `MTOE_TS_W-1:0] ts_now;
   wire [               SESSIONS-1:0] wnd_blocked;
-  wire [               SESSIONS-1:0] session_ready;
 
   // Order frame between the speculative controller and the frame engine
   wire                               ord_req;
@@ -838,7 +837,7 @@ module mtoe_top #(
       .m_result_session (m_result_session),
       .m_result_code    (m_result_code),
       .m_result_seq     (m_result_seq),
-      .order_ready      (session_ready),
+      .order_ready      (order_ready),
       .prm_valid        (prm_valid),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
@@ -883,14 +882,6 @@ module mtoe_top #(
   );
 
   // Retransmission buffer
-  // Every message type follows the session's readiness for its longest type
-  genvar ready_session;
-  generate
-    for (ready_session = 0; ready_session < SESSIONS; ready_session = ready_session + 1) begin : g_ready
-      assign order_ready[ready_session*`MTOE_TYPES+:`MTOE_TYPES] = {`MTOE_TYPES{session_ready[ready_session]}};
-    end
-  endgenerate
-
   mtoe_rtx_buf #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W),

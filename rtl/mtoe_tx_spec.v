@@ -45,7 +45,7 @@ module mtoe_tx_spec #(
     output wire [`MTOE_RESULT_W-1:0] m_result_code,
     output wire [   `MTOE_SEQ_W-1:0] m_result_seq,
 
-    output wire [SESSIONS-1:0] order_ready,
+    output wire [SESSIONS*`MTOE_TYPES-1:0] order_ready,
 
     // Session parameter writes
     input wire                        prm_valid,
@@ -110,14 +110,15 @@ module mtoe_tx_spec #(
   localparam STATE_W = `MTOE_STATE_W;
   localparam RESULT_W = `MTOE_RESULT_W;
   localparam COUNT_W = 16;
-  localparam BYTE_SHIFT = 3;
-  localparam [BEAT_W:0] FIT_BEATS = `MTOE_FIT_BEATS;
-  localparam [BEAT_W:0] FIRST_WAIT = `MTOE_FIT_BEATS + 1;
+  localparam [BEAT_W-1:0] FIT_BEATS = `MTOE_FIT_BEATS;
 
   // Message table and readiness
-  wire [LEN_W-1:0] look_len;
-  wire             look_ok;
-  wire [SEQ_W-1:0] look_snd_nxt;
+  wire              look_ok;
+  wire [ LEN_W-1:0] look_len;
+  wire [BEAT_W-1:0] look_last;
+  wire [KEEP_W-1:0] look_keep;
+  wire              look_fits;
+  wire [ SEQ_W-1:0] look_snd_nxt;
 
   mtoe_tx_spec_ready #(
       .SESSIONS (SESSIONS),
@@ -139,8 +140,11 @@ module mtoe_tx_spec #(
       .buf_free_pages(buf_free_pages),
       .look_session  (s_start_session),
       .look_type     (s_start_type),
-      .look_len      (look_len),
       .look_ok       (look_ok),
+      .look_len      (look_len),
+      .look_last     (look_last),
+      .look_keep     (look_keep),
+      .look_fits     (look_fits),
       .look_snd_nxt  (look_snd_nxt),
       .order_ready   (order_ready),
       .wnd_blocked   (wnd_blocked)
@@ -151,7 +155,7 @@ module mtoe_tx_spec #(
   reg [SESSION_W-1:0] session_reg;
   reg [TYPE_W-1:0] type_reg;
   reg [LEN_W-1:0] len_reg;
-  reg [BEAT_W:0] beats_reg;
+  reg [BEAT_W-1:0] last_reg;
   reg [KEEP_W-1:0] keep_reg;
   reg [SEQ_W-1:0] seq_reg;
   reg decided_reg;
@@ -186,18 +190,14 @@ module mtoe_tx_spec #(
   wire start_fire = s_start_valid && start_ready;
   wire start_go = start_fire && look_ok;
   wire start_refuse = start_fire && !look_ok;
-  wire [BEAT_W:0] start_beats = look_len[LEN_W-1:BYTE_SHIFT] + {{BEAT_W{1'b0}}, |look_len[BYTE_SHIFT-1:0]};
-  wire [KEEP_W-1:0] start_keep = (look_len[BYTE_SHIFT-1:0] == {BYTE_SHIFT{1'b0}}) ? {KEEP_W{1'b1}} :
-                                 ~({KEEP_W{1'b1}} << look_len[BYTE_SHIFT-1:0]);
-  wire start_fits = (start_beats <= FIT_BEATS);
 
   assign s_start_ready = start_ready;
 
   // Values of the order in its start cycle and after
   wire order_on = start_go || active_reg;
   wire [SESSION_W-1:0] session_cur = start_fire ? s_start_session : session_reg;
-  wire [BEAT_W:0] beats_cur = start_go ? start_beats : beats_reg;
-  wire [KEEP_W-1:0] keep_cur = start_go ? start_keep : keep_reg;
+  wire [BEAT_W-1:0] last_cur = start_go ? look_last : last_reg;
+  wire [KEEP_W-1:0] keep_cur = start_go ? look_keep : keep_reg;
   wire [SEQ_W-1:0] seq_cur = start_fire ? look_snd_nxt : seq_reg;
 
   // Strobes: the order takes them until it is decided, reported or past
@@ -218,9 +218,9 @@ module mtoe_tx_spec #(
   wire [COUNT_W-1:0] packet_index = start_fire ? {COUNT_W{1'b0}} : packet_count_reg;
   wire packet_staged = start_fire ? start_go : packet_staged_reg;
   wire length_error_cur = start_fire ? 1'b0 : length_error_reg;
-  wire [COUNT_W-1:0] beats_wide = {{(COUNT_W - BEAT_W - 1) {1'b0}}, beats_cur};
-  wire pay_in_order = (packet_index < beats_wide);
-  wire pay_last = (packet_index + 1'b1 == beats_wide);
+  wire [COUNT_W-1:0] last_wide = {{(COUNT_W - BEAT_W) {1'b0}}, last_cur};
+  wire pay_in_order = (packet_index <= last_wide);
+  wire pay_last = (packet_index == last_wide);
   wire pay_stage = pay_fire && packet_staged && pay_in_order;
   wire length_bad = (s_order_tlast != pay_last) || (s_order_tlast && (s_order_tkeep != keep_cur));
   wire length_now = pay_fire && packet_staged && !length_error_cur && length_bad;
@@ -230,7 +230,7 @@ module mtoe_tx_spec #(
   assign s_order_tready = pay_ready;
 
   // Launch
-  wire launch_start = start_go && start_fits;
+  wire launch_start = start_go && look_fits;
   wire launch_late = launch_wait_reg && (launch_count_reg == {BEAT_W{1'b0}}) && !abort_reg && !reported_reg;
 
   assign ord_req     = launch_start || launch_late;
@@ -315,15 +315,15 @@ module mtoe_tx_spec #(
   reg [BEAT_W-1:0] launch_count_next;
   reg pend_next;
   reg active_next;
-  // Modulo 2^7 is enough: the wait is at most 128 - 12 cycles
-  wire [BEAT_W-1:0] start_wait = start_beats[BEAT_W-1:0] - FIRST_WAIT[BEAT_W-1:0];
+  // A message of B beats launches B - 11 cycles after its start
+  wire [BEAT_W-1:0] start_wait = look_last - FIT_BEATS;
   always @(*) begin
     reported_next = reported_reg || (result_fire && !start_refuse);
     frame_next = (frame_reg && !ord_done) || ord_req;
     pend_next = csum_valid && !reported_reg;
     launch_wait_next = launch_wait_reg;
     launch_count_next = launch_count_reg;
-    if (start_go && !start_fits) begin
+    if (start_go && !look_fits) begin
       launch_wait_next  = 1'b1;
       launch_count_next = start_wait;
     end else if (launch_wait_reg) begin
@@ -381,15 +381,15 @@ module mtoe_tx_spec #(
       session_reg <= {SESSION_W{1'b0}};
       type_reg    <= {TYPE_W{1'b0}};
       len_reg     <= {LEN_W{1'b0}};
-      beats_reg   <= {(BEAT_W + 1) {1'b0}};
+      last_reg    <= {BEAT_W{1'b0}};
       keep_reg    <= {KEEP_W{1'b0}};
       seq_reg     <= {SEQ_W{1'b0}};
     end else if (start_fire) begin
       session_reg <= s_start_session;
       type_reg    <= s_start_type;
       len_reg     <= look_len;
-      beats_reg   <= start_beats;
-      keep_reg    <= start_keep;
+      last_reg    <= look_last;
+      keep_reg    <= look_keep;
       seq_reg     <= look_snd_nxt;
     end
   end
@@ -424,7 +424,7 @@ module mtoe_tx_spec #(
       .clk         (clk),
       .rst         (rst),
       .order_start (start_go),
-      .beats       (beats_cur),
+      .last_beat   (last_cur),
       .last_mask   (keep_cur),
       .pay_valid   (pay_stage),
       .pay_index   (packet_index[BEAT_W-1:0]),

@@ -1,9 +1,11 @@
-// Message length table and per-session order readiness
+// Message lengths and order readiness per session and message type
 //
 // We keep the four message lengths of every session from the parameter bus
-// and, per session, the longest startable one with its page count. From
-// those and the published state of the other units order_ready and
-// wnd_blocked are registered, so both lag their inputs by one cycle.
+// as length minus one, with a flag for a length that cannot be started, so a
+// start reads its last beat and tkeep without an add. Every cycle each type
+// is judged on its own length against the session's page cap, the pool and
+// the peer's window. order_ready and wnd_blocked are registered, so they lag
+// their inputs by one cycle.
 `include "mtoe_defs.vh"
 
 module mtoe_tx_spec_ready #(
@@ -35,114 +37,131 @@ module mtoe_tx_spec_ready #(
     // Lookup for the order being started
     input  wire [   SESSION_W-1:0] look_session,
     input  wire [`MTOE_TYPE_W-1:0] look_type,
-    output wire [ `MTOE_LEN_W-1:0] look_len,
     output wire                    look_ok,
+    output wire [ `MTOE_LEN_W-1:0] look_len,
+    output wire [`MTOE_BEAT_W-1:0] look_last,
+    output wire [`MTOE_KEEP_W-1:0] look_keep,
+    output wire                    look_fits,
     output wire [ `MTOE_SEQ_W-1:0] look_snd_nxt,
 
-    output wire [SESSIONS-1:0] order_ready,
-    output wire [SESSIONS-1:0] wnd_blocked
+    output wire [SESSIONS*`MTOE_TYPES-1:0] order_ready,
+    output wire [            SESSIONS-1:0] wnd_blocked
 );
 
   localparam TYPES = `MTOE_TYPES;
+  localparam TYPE_W = `MTOE_TYPE_W;
   localparam LEN_W = `MTOE_LEN_W;
   localparam SEQ_W = `MTOE_SEQ_W;
   localparam CNT_W = `MTOE_PAGE_CNT_W;
-  localparam PAGES_W = 3;
-  localparam PAGE_SHIFT = 8;
+  localparam KEEP_W = `MTOE_KEEP_W;
+  localparam BEAT_W = `MTOE_BEAT_W;
   localparam ENTRIES = SESSIONS * TYPES;
+  localparam BYTE_SHIFT = 3;
+  localparam PAGE_SHIFT = 8;
+  localparam PAGES_W = 3;
+  localparam HIGH_LSB = 16;
   localparam [`MTOE_AXIL_ADDR_W-1:0] OFFSET_LEN01 = `MTOE_REG_MSG_LEN01 - `MTOE_REG_SESSION;
   localparam [`MTOE_AXIL_ADDR_W-1:0] OFFSET_LEN23 = `MTOE_REG_MSG_LEN23 - `MTOE_REG_SESSION;
   localparam [`MTOE_PRM_ADDR_W-1:0] ADDR_LEN01 = OFFSET_LEN01[`MTOE_PRM_ADDR_W+1:2];
   localparam [`MTOE_PRM_ADDR_W-1:0] ADDR_LEN23 = OFFSET_LEN23[`MTOE_PRM_ADDR_W+1:2];
   localparam [LEN_W-1:0] MAX_LEN = `MTOE_MAX_ORDER_BYTES;
   localparam [CNT_W:0] PAGE_CAP = `MTOE_SESSION_PAGE_CAP;
-  localparam HIGH_LSB = 16;
+  localparam [PAGES_W-1:0] MAX_PAGES = MAX_LEN[LEN_W-1:PAGE_SHIFT];
+  localparam [BEAT_W-1:0] FIT_BEATS = `MTOE_FIT_BEATS;
+
+  // Table entry: bit LEN_W-1 is set when the type cannot be started, the
+  // bits below hold length minus one
+  localparam OFF = LEN_W - 1;
+
+  function [LEN_W-1:0] entry_of;
+    input [LEN_W-1:0] length;
+    begin
+      if ((length != {LEN_W{1'b0}}) && (length <= MAX_LEN)) begin
+        entry_of = length - 1'b1;
+      end else begin
+        entry_of = {LEN_W{1'b1}};
+      end
+    end
+  endfunction
 
   // Length table
-  reg [LEN_W-1:0] len_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] startable_reg;
+  reg [LEN_W-1:0] entry_reg[0:ENTRIES-1];
 
-  wire [LEN_W-1:0] prm_len_low = prm_data[LEN_W-1:0];
-  wire [LEN_W-1:0] prm_len_high = prm_data[HIGH_LSB+:LEN_W];
   wire prm_hit = prm_valid && ({1'b0, prm_session} < SESSIONS);
   wire prm_low_pair = (prm_addr == ADDR_LEN01);
   wire prm_high_pair = (prm_addr == ADDR_LEN23);
+  wire prm_write = prm_hit && (prm_low_pair || prm_high_pair);
 
   integer entry;
   always @(posedge clk) begin
     if (rst) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        len_reg[entry] <= {LEN_W{1'b0}};
+        entry_reg[entry] <= {LEN_W{1'b1}};
       end
-      startable_reg <= {ENTRIES{1'b0}};
-    end else if (prm_hit && (prm_low_pair || prm_high_pair)) begin
-      len_reg[{prm_session, prm_high_pair, 1'b0}] <= prm_len_low;
-      len_reg[{prm_session, prm_high_pair, 1'b1}] <= prm_len_high;
-      startable_reg[{
-        prm_session, prm_high_pair, 1'b0
-      }] <= (prm_len_low != 0) && (prm_len_low <= MAX_LEN);
-      startable_reg[{
-        prm_session, prm_high_pair, 1'b1
-      }] <= (prm_len_high != 0) && (prm_len_high <= MAX_LEN);
+    end else if (prm_write) begin
+      entry_reg[{prm_session, prm_high_pair, 1'b0}] <= entry_of(prm_data[LEN_W-1:0]);
+      entry_reg[{prm_session, prm_high_pair, 1'b1}] <= entry_of(prm_data[HIGH_LSB+:LEN_W]);
     end
   end
 
-  // Longest startable type, one cycle after the write
+  // Longest startable type of the session written one cycle earlier
   reg                 update_reg;
   reg [SESSION_W-1:0] update_session_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      update_reg <= 1'b0;
+      update_reg         <= 1'b0;
       update_session_reg <= {SESSION_W{1'b0}};
     end else begin
-      update_reg <= prm_hit && (prm_low_pair || prm_high_pair);
+      update_reg         <= prm_write;
       update_session_reg <= prm_session;
     end
   end
 
-  reg [LEN_W-1:0] longest_next;
-  reg any_next;
-  integer type_index;
-  always @(*) begin
-    longest_next = {LEN_W{1'b0}};
-    any_next = 1'b0;
-    for (type_index = 0; type_index < TYPES; type_index = type_index + 1) begin
-      if (startable_reg[{update_session_reg, type_index[`MTOE_TYPE_W-1:0]}]) begin
-        any_next = 1'b1;
-        if (len_reg[{update_session_reg, type_index[`MTOE_TYPE_W-1:0]}] > longest_next) begin
-          longest_next = len_reg[{update_session_reg, type_index[`MTOE_TYPE_W-1:0]}];
-        end
-      end
-    end
-  end
+  // A flagged entry is all ones, so as an unsigned value it never wins
+  // against a startable one, and any_reg records whether one exists
+  wire [LEN_W-1:0] update_entry0 = entry_reg[{update_session_reg, 2'd0}];
+  wire [LEN_W-1:0] update_entry1 = entry_reg[{update_session_reg, 2'd1}];
+  wire [LEN_W-1:0] update_entry2 = entry_reg[{update_session_reg, 2'd2}];
+  wire [LEN_W-1:0] update_entry3 = entry_reg[{update_session_reg, 2'd3}];
+  wire [LEN_W-1:0] key0 = {1'b0, update_entry0[OFF] ? {OFF{1'b0}} : update_entry0[OFF-1:0]};
+  wire [LEN_W-1:0] key1 = {1'b0, update_entry1[OFF] ? {OFF{1'b0}} : update_entry1[OFF-1:0]};
+  wire [LEN_W-1:0] key2 = {1'b0, update_entry2[OFF] ? {OFF{1'b0}} : update_entry2[OFF-1:0]};
+  wire [LEN_W-1:0] key3 = {1'b0, update_entry3[OFF] ? {OFF{1'b0}} : update_entry3[OFF-1:0]};
+  wire low_pick = (key1 > key0) || update_entry0[OFF];
+  wire high_pick = (key3 > key2) || update_entry2[OFF];
+  wire [LEN_W-1:0] low_key = low_pick ? key1 : key0;
+  wire [LEN_W-1:0] high_key = high_pick ? key3 : key2;
+  wire low_any = !update_entry0[OFF] || !update_entry1[OFF];
+  wire high_any = !update_entry2[OFF] || !update_entry3[OFF];
+  wire pick_high = high_any && (!low_any || (high_key > low_key));
+  wire [TYPE_W-1:0] longest_next = pick_high ? {1'b1, high_pick} : {1'b0, low_pick};
 
-  reg [LEN_W-1:0] longest_reg[0:SESSIONS-1];
-  reg [PAGES_W-1:0] longest_pages_reg[0:SESSIONS-1];
+  reg [TYPE_W-1:0] longest_reg[0:SESSIONS-1];
   reg [SESSIONS-1:0] any_reg;
-
-  wire [PAGES_W-1:0] longest_pages_next = longest_next[LEN_W-1:PAGE_SHIFT] + {{(PAGES_W-1){1'b0}}, |longest_next[PAGE_SHIFT-1:0]};
 
   integer session;
   always @(posedge clk) begin
     if (rst) begin
       for (session = 0; session < SESSIONS; session = session + 1) begin
-        longest_reg[session] <= {LEN_W{1'b0}};
-        longest_pages_reg[session] <= {PAGES_W{1'b0}};
+        longest_reg[session] <= {TYPE_W{1'b0}};
       end
       any_reg <= {SESSIONS{1'b0}};
     end else if (update_reg) begin
       longest_reg[update_session_reg] <= longest_next;
-      longest_pages_reg[update_session_reg] <= longest_pages_next;
-      any_reg[update_session_reg] <= any_next;
+      any_reg[update_session_reg]     <= low_any || high_any;
     end
   end
 
-  // Readiness per session
-  reg [SESSIONS-1:0] order_ready_reg;
+  // Pages the pool can still give, clamped to the largest message
+  wire [PAGES_W-1:0] pool_pages = (buf_free_pages >= {{(PAGE_W + 1 - PAGES_W) {1'b0}}, MAX_PAGES}) ? MAX_PAGES : buf_free_pages[PAGES_W-1:0];
+
+  // Readiness per session and type
+  reg [ENTRIES-1:0] order_ready_reg;
   reg [SESSIONS-1:0] wnd_blocked_reg;
 
   genvar s;
+  genvar t;
   generate
     for (s = 0; s < SESSIONS; s = s + 1) begin : g_session
       wire [`MTOE_STATE_W-1:0] state = tcp_state[s*`MTOE_STATE_W+:`MTOE_STATE_W];
@@ -150,21 +169,48 @@ module mtoe_tx_spec_ready #(
       wire [SEQ_W-1:0] snd_nxt = frame_snd_nxt[s*SEQ_W+:SEQ_W];
       wire [CNT_W-1:0] used = buf_pages_used[s*CNT_W+:CNT_W];
       wire state_ok = (state == `MTOE_ST_ESTABLISHED) || (state == `MTOE_ST_CLOSE_WAIT);
-      wire [CNT_W:0] pages_after = {1'b0, used} + {{(CNT_W + 1 - PAGES_W) {1'b0}}, longest_pages_reg[s]};
-      wire cap_ok = (pages_after <= PAGE_CAP);
-      wire pool_ok = ({{(PAGE_W + 1 - PAGES_W) {1'b0}}, longest_pages_reg[s]} <= buf_free_pages);
-      // Window room is SND.NXT + longest <= limit, modulo 2^32
-      wire [SEQ_W-1:0] room = limit - snd_nxt - {{(SEQ_W - LEN_W) {1'b0}}, longest_reg[s]};
-      wire window_ok = !room[SEQ_W-1];
-      wire other_ok = state_ok && tmpl_ready[s] && !conn_closing[s] && any_reg[s] && cap_ok && pool_ok;
+      wire other_ok = state_ok && tmpl_ready[s] && !conn_closing[s];
+
+      // Pages left under the cap, clamped to the largest message
+      wire [CNT_W:0] cap_room = PAGE_CAP - {1'b0, used};
+      wire [PAGES_W-1:0] cap_pages = cap_room[CNT_W] ? {PAGES_W{1'b0}} :
+          ((cap_room >= {{(CNT_W + 1 - PAGES_W) {1'b0}}, MAX_PAGES}) ? MAX_PAGES : cap_room[PAGES_W-1:0]);
+
+      // Window room. SND.NXT + len is within the limit when room - len is
+      // not negative modulo 2^32. The subtract of len only borrows out of
+      // the low bits, so bit 31 of room - len flips exactly when that borrow
+      // runs through zeros up to it.
+      wire [SEQ_W-1:0] room = limit - snd_nxt;
+      wire room_high_zero = (room[SEQ_W-2:LEN_W] == {(SEQ_W - 1 - LEN_W) {1'b0}});
+
+      wire [TYPES-1:0] type_ok;
+      wire [TYPES-1:0] type_window_ok;
+
+      for (t = 0; t < TYPES; t = t + 1) begin : g_type
+        wire [LEN_W-1:0] type_entry = entry_reg[s*TYPES+t];
+        wire startable = !type_entry[OFF];
+        // pages - 1 is the length minus one over 256
+        wire [PAGES_W-1:0] pages_less = {
+          {(PAGES_W - (OFF - PAGE_SHIFT)) {1'b0}}, type_entry[OFF-1:PAGE_SHIFT]
+        };
+        wire cap_ok = (pages_less < cap_pages);
+        wire pool_ok = (pages_less < pool_pages);
+        // room < len is room <= len - 1
+        wire borrow = (room[LEN_W-1:0] <= {1'b0, type_entry[OFF-1:0]});
+        assign type_window_ok[t] = !(room[SEQ_W-1] ^ (borrow && room_high_zero));
+        assign type_ok[t] = startable && cap_ok && pool_ok;
+      end
+
+      wire longest_ok = type_ok[longest_reg[s]];
+      wire longest_window_ok = type_window_ok[longest_reg[s]];
 
       always @(posedge clk) begin
         if (rst) begin
-          order_ready_reg[s] <= 1'b0;
-          wnd_blocked_reg[s] <= 1'b0;
+          order_ready_reg[s*TYPES+:TYPES] <= {TYPES{1'b0}};
+          wnd_blocked_reg[s]              <= 1'b0;
         end else begin
-          order_ready_reg[s] <= other_ok && window_ok;
-          wnd_blocked_reg[s] <= other_ok && !window_ok;
+          order_ready_reg[s*TYPES+:TYPES] <= {TYPES{other_ok}} & type_ok & type_window_ok;
+          wnd_blocked_reg[s] <= other_ok && any_reg[s] && longest_ok && !longest_window_ok;
         end
       end
     end
@@ -173,11 +219,17 @@ module mtoe_tx_spec_ready #(
   assign order_ready = order_ready_reg;
   assign wnd_blocked = wnd_blocked_reg;
 
-  // Start lookup
+  // Start lookup: one entry and its ready bit, then decode without an add
   wire look_in_range = ({1'b0, look_session} < SESSIONS);
+  wire [OFF-1:0] look_entry = entry_reg[{look_session, look_type}][OFF-1:0];
+  wire [BEAT_W-1:0] look_last_beat = look_entry[OFF-1:BYTE_SHIFT];
+  wire [BYTE_SHIFT-1:0] look_last_byte = look_entry[BYTE_SHIFT-1:0];
 
-  assign look_len = len_reg[{look_session, look_type}];
-  assign look_ok = look_in_range && startable_reg[{look_session, look_type}] && order_ready_reg[look_session];
+  assign look_ok = look_in_range && order_ready_reg[{look_session, look_type}];
+  assign look_len = {1'b0, look_entry} + 1'b1;
+  assign look_last = look_last_beat;
+  assign look_keep = {KEEP_W{1'b1}} >> (KEEP_W - 1 - look_last_byte);
+  assign look_fits = (look_last_beat < FIT_BEATS);
   assign look_snd_nxt = frame_snd_nxt[look_session*SEQ_W+:SEQ_W];
 
 endmodule

@@ -14,7 +14,7 @@ module mtoe_tx_spec_stage (
 
     // Order being staged
     input wire                    order_start,
-    input wire [  `MTOE_BEAT_W:0] beats,
+    input wire [`MTOE_BEAT_W-1:0] last_beat,
     input wire [`MTOE_KEEP_W-1:0] last_mask,
 
     // Payload beat to stage
@@ -74,12 +74,12 @@ module mtoe_tx_spec_stage (
   // Bytes of beat that lie inside the order
   function [KEEP_W-1:0] length_mask;
     input [BEAT_W-1:0] beat;
-    input [BEAT_W:0] count;
+    input [BEAT_W-1:0] last;
     input [KEEP_W-1:0] final_mask;
     begin
-      if ({1'b0, beat} + 1'b1 < count) begin
+      if (beat < last) begin
         length_mask = {KEEP_W{1'b1}};
-      end else if ({1'b0, beat} + 1'b1 == count) begin
+      end else if (beat == last) begin
         length_mask = final_mask;
       end else begin
         length_mask = {KEEP_W{1'b0}};
@@ -109,7 +109,7 @@ module mtoe_tx_spec_stage (
   wire [BEAT_W:0] arrived = order_start ? {(BEAT_W + 1) {1'b0}} : arrived_reg;
 
   // Late field classification
-  wire [KEEP_W-1:0] late_bytes = late_mask & length_mask(late_beat, beats, last_mask);
+  wire [KEEP_W-1:0] late_bytes = late_mask & length_mask(late_beat, last_beat, last_mask);
   wire field = late_valid && (late_bytes != {KEEP_W{1'b0}});
   wire field_low = (late_beat < FLOP_BEATS);
   wire field_arriving = field && pay_valid && (late_beat == pay_index);
@@ -154,7 +154,7 @@ module mtoe_tx_spec_stage (
   assign late_reject = field && !field_low && (field_arrived || !hold_room);
 
   // Merge of the arriving beat
-  wire [KEEP_W-1:0] pay_bytes = length_mask(pay_index, beats, last_mask);
+  wire [KEEP_W-1:0] pay_bytes = length_mask(pay_index, last_beat, last_mask);
   wire [DATA_W-1:0] pay_clean = pay_data & bit_mask(pay_bytes);
   wire [KEEP_W-1:0] early_low = order_start ? {KEEP_W{1'b0}} : early_mask_reg[pay_slot];
   wire [KEEP_W-1:0] early_bytes = pay_low ? early_low : arrive_bytes;
@@ -236,7 +236,7 @@ module mtoe_tx_spec_stage (
   wire              rd_ram = rd_en && !rd_low;
   reg               replay_busy_reg;
   reg  [  BEAT_W:0] replay_index_reg;
-  reg  [  BEAT_W:0] replay_beats_reg;
+  reg  [BEAT_W-1:0] replay_last_reg;
   wire              replay_low = (replay_index_reg < FLOP_BEATS);
   wire              replay_issue = replay_busy_reg && (replay_low || !rd_ram);
   wire              replay_ram = replay_issue && !replay_low;
@@ -408,7 +408,7 @@ module mtoe_tx_spec_stage (
   reg               bw_from_ram_reg;
   reg  [DATA_W-1:0] bw_flop_reg;
 
-  wire              replay_final = (replay_index_reg + 1'b1 == replay_beats_reg);
+  wire              replay_final = (replay_index_reg == {1'b0, replay_last_reg});
 
   always @(posedge clk) begin
     if (replay_issue && replay_low) begin
@@ -420,7 +420,7 @@ module mtoe_tx_spec_stage (
     if (rst) begin
       replay_busy_reg  <= 1'b0;
       replay_index_reg <= {(BEAT_W + 1) {1'b0}};
-      replay_beats_reg <= {(BEAT_W + 1) {1'b0}};
+      replay_last_reg  <= {BEAT_W{1'b0}};
       bw_valid_reg     <= 1'b0;
       bw_last_reg      <= 1'b0;
       bw_from_ram_reg  <= 1'b0;
@@ -431,7 +431,7 @@ module mtoe_tx_spec_stage (
       if (replay_start) begin
         replay_busy_reg  <= 1'b1;
         replay_index_reg <= {(BEAT_W + 1) {1'b0}};
-        replay_beats_reg <= beats;
+        replay_last_reg  <= last_beat;
       end else if (replay_issue) begin
         replay_index_reg <= replay_index_reg + 1'b1;
         if (replay_final) begin
