@@ -69,7 +69,7 @@
   int p_count;
   int last_session;
   bit [31:0] last_seq;
-  bit exp_ready[SESSIONS];
+  bit exp_ready[SESSIONS][4];
   bit exp_blocked[SESSIONS];
   bit [31:0] nxt_bump;
   int nxt_bump_session;
@@ -100,28 +100,28 @@
     return {8'(code), 8'(session), 16'(aux), data};
   endfunction
 
-  function automatic bit ready_for(input int s);
-    int longest = 0;
-    bit any = 0;
-    int pages;
-    bit state_ok = (env_state[s] == `MTOE_ST_ESTABLISHED) || (env_state[s] == `MTOE_ST_CLOSE_WAIT);
-    for (int y = 0; y < 4; y++) begin
-      if (m_len[s][y] >= 1 && m_len[s][y] <= MAX_BYTES) begin
-        any = 1;
-        if (m_len[s][y] > longest) longest = m_len[s][y];
-      end
-    end
-    pages = (longest + 255) / 256;
-    return state_ok && env_tmpl[s] && !env_closing[s] && any && (env_used[s] + pages <= 64) &&
-        (pages <= env_free);
+  function automatic bit startable(input int len);
+    return len >= 1 && len <= MAX_BYTES;
   endfunction
 
-  function automatic bit window_for(input int s);
+  // Readiness rule for a message of len bytes on session s, without the
+  // window: session state, templates, no CLOSE, page cap and pool
+  function automatic bit ready_for(input int s, input int len);
+    int pages = (len + 255) / 256;
+    bit state_ok = (env_state[s] == `MTOE_ST_ESTABLISHED) || (env_state[s] == `MTOE_ST_CLOSE_WAIT);
+    return state_ok && env_tmpl[s] && !env_closing[s] && startable(len) &&
+        (env_used[s] + pages <= 64) && (pages <= env_free);
+  endfunction
+
+  function automatic bit window_for(input int s, input int len);
+    return seq_le(nxt_of(s) + len, env_lim[s]);
+  endfunction
+
+  function automatic int longest_of(input int s);
     int longest = 0;
     for (int y = 0; y < 4; y++)
-    if (m_len[s][y] >= 1 && m_len[s][y] <= MAX_BYTES && m_len[s][y] > longest)
-      longest = m_len[s][y];
-    return seq_le(nxt_of(s) + longest, env_lim[s]);
+    if (startable(m_len[s][y]) && m_len[s][y] > longest) longest = m_len[s][y];
+    return longest;
   endfunction
 
   // One cycle of the reference, from the inputs and outputs of the cycle
@@ -146,8 +146,7 @@
     if (start_fire) begin
       int s = s_start_session;
       int y = s_start_type;
-      bit valid_len = m_len[s][y] >= 1 && m_len[s][y] <= MAX_BYTES;
-      refuse = !(exp_ready[s] && valid_len);
+      refuse = !exp_ready[s][y];
       last_session = s;
       last_seq = nxt_of(s);
       p_open = 1;
@@ -433,13 +432,14 @@
   task automatic check_ready();
     if (cycle > last_prm_cycle + 4) begin
       for (int s = 0; s < SESSIONS; s++) begin
-        if (order_ready[s] !== exp_ready[s] || wnd_blocked[s] !== exp_blocked[s]) begin
+        bit [3:0] want = {exp_ready[s][3], exp_ready[s][2], exp_ready[s][1], exp_ready[s][0]};
+        if (order_ready[s*4+:4] !== want || wnd_blocked[s] !== exp_blocked[s]) begin
           fail($sformatf(
-               "order_ready/wnd_blocked of session %0d is %0b/%0b, expected %0b/%0b",
+               "order_ready/wnd_blocked of session %0d is %04b/%0b, expected %04b/%0b",
                s,
-               order_ready[s],
+               order_ready[s*4+:4],
                wnd_blocked[s],
-               exp_ready[s],
+               want,
                exp_blocked[s]
                ));
         end
@@ -453,7 +453,7 @@
     p_open = 0;
     o_pend = 0;
     for (int s = 0; s < SESSIONS; s++) begin
-      exp_ready[s]   = 0;
+      for (int y = 0; y < 4; y++) exp_ready[s][y] = 0;
       exp_blocked[s] = 0;
     end
     exp_results.delete();
@@ -464,8 +464,10 @@
 
   task automatic update_ready();
     for (int s = 0; s < SESSIONS; s++) begin
-      exp_ready[s]   = ready_for(s) && window_for(s);
-      exp_blocked[s] = ready_for(s) && !window_for(s);
+      int longest = longest_of(s);
+      for (int y = 0; y < 4; y++)
+      exp_ready[s][y] = ready_for(s, m_len[s][y]) && window_for(s, m_len[s][y]);
+      exp_blocked[s] = ready_for(s, longest) && !window_for(s, longest);
     end
   endtask
 
@@ -497,6 +499,8 @@
 
   task automatic write_len(input int s, input int y, input int len);
     int pair = y / 2;
+    // readiness is not compared until the write has settled
+    last_prm_cycle = cycle + 4;
     m_len[s][y] = len;
     prm_valid <= 1'b1;
     prm_session <= SESSION_W'(s);
@@ -838,6 +842,44 @@
       run_order(o);
     end
     settle();
+
+    // Readiness per type: the short types of session 0 (8 and 64 bytes)
+    // stay ready while the long ones (300 and 1,024 bytes) are refused by
+    // the window, by the page cap and by the pool
+    write_len(0, 0, 8);
+    write_len(0, 1, 64);
+    write_len(0, 2, 300);
+    write_len(0, 3, 1024);
+    for (int limit_case = 0; limit_case < 3; limit_case++) begin
+      int sent_before = result_counts[`MTOE_RES_SENT];
+      int refused_before = result_counts[`MTOE_RES_REFUSED];
+      ready_session(0);
+      if (limit_case == 0) env_lim[0] <= nxt_of(0) + 32'd100;
+      if (limit_case == 1) env_used[0] <= 7'd63;
+      if (limit_case == 2) env_free <= 11'd1;
+      repeat (4) tick();
+      checks++;
+      if (order_ready[3:0] !== 4'b0011 || wnd_blocked[0] !== (limit_case == 0))
+        fail($sformatf("limit case %0d: order_ready %04b wnd_blocked %0b", limit_case,
+                       order_ready[3:0], wnd_blocked[0]));
+      for (int y = 3; y >= 0; y--) begin
+        automatic order_t o = plain(0, y);
+        o.commits.push_back(2);
+        run_order(o);
+      end
+      settle();
+      checks++;
+      if (result_counts[`MTOE_RES_REFUSED] - refused_before != 2 ||
+          result_counts[`MTOE_RES_SENT] - sent_before != 2)
+        fail($sformatf("limit case %0d: %0d SENT and %0d REFUSED, expected 2 and 2", limit_case,
+                       result_counts[`MTOE_RES_SENT] - sent_before,
+                       result_counts[`MTOE_RES_REFUSED] - refused_before));
+      env_free <= 11'd1024;
+      tick();
+    end
+    ready_session(0);
+    settle();
+    $display("readiness per type done");
 
     // Random mix with arbiter hold, reservation gaps and window limits
     for (int i = 0; i < 3000; i++) begin

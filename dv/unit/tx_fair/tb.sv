@@ -63,7 +63,7 @@ module tb;
   logic [SESSION_W-1:0] m_result_session;
   logic [`MTOE_RESULT_W-1:0] m_result_code;
   logic [`MTOE_SEQ_W-1:0] m_result_seq;
-  logic [SESSIONS-1:0] order_ready;
+  logic [SESSIONS*4-1:0] order_ready;
 
   // Parameters, templates, open
   logic [`MTOE_MAC_W-1:0] cfg_mac_addr = 48'h02_00_5E_10_20_30;

@@ -101,7 +101,7 @@ module tb;
   wire [SESSION_W-1:0] m_result_session;
   wire [2:0] m_result_code;
   wire [31:0] m_result_seq;
-  wire [SESSIONS-1:0] order_ready;
+  wire [SESSIONS*4-1:0] order_ready;
   wire ord_req;
   wire [SESSION_W-1:0] ord_session;
   wire [1:0] ord_type;
