@@ -25,13 +25,12 @@ Targets not yet met or not measured
   cells and 40 macros. The reduced configuration of 8 sessions and 256
   pages is still about 162,000 cells, more than the layout flow routes on
   this machine, so ``make pnr`` has only been run through floorplan.
-* The payload sum in ``mtoe_tx_spec_stage`` adds four words, the late-field
-  fold and the end-around carry in one cycle (45 to 56 logic levels). It
-  is the worst register-to-register path and is past the budget of about
-  two 32-bit adds per stage.
-* ``s_start_session`` fans out to the state of all 32 sessions in its own
-  cycle (42 to 45 logic levels after the 600 ps input budget), so this
-  path will get worse once placement adds wire delay.
+* The start cycle still carries a long path from ``s_start_session``
+  through the length-table select and the payload-length compare into the
+  late-field fold terms of ``mtoe_tx_spec_stage``. A quick Yosys count in
+  generic gates gives 41 levels, down from 49. A fold can never fire in a
+  start cycle, so the path is false, but it has not been cut in the RTL or
+  declared in the SDC, and it has not been timed on ASAP7.
 * Before the clock tree, input ports that feed a flop directly show about
   -17 ps of hold slack, because the minimum input delay is zero. The
   layout flow's hold repair is expected to fix this, but it has not run.
@@ -87,6 +86,10 @@ Weaknesses
   session engine's unit test and its checker.
 * The template unit keeps the per-session header parameters in about
   7,700 flops rather than in the template RAM's spare words.
+* The message lengths are kept twice. ``mtoe_tx_spec`` holds all 128 in
+  flops (1,408 bits) because every type is judged against the window every
+  cycle, and ``mtoe_tx_tmpl`` keeps its own copy for the template build,
+  which reads one session at a time.
 * ``CAPS`` reports the page count as 2 to the power ``PAGE_W``.
 * ``mtoe_tx_frame`` has a ``tcp_snd_lim`` input that only its bound checker
   reads.
