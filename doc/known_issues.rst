@@ -93,10 +93,6 @@ Weaknesses
   session engine's unit test and its checker.
 * The template unit keeps the per-session header parameters in about
   7,700 flops rather than in the template RAM's spare words.
-* The message lengths are kept twice. ``mtoe_tx_spec`` holds all 128 in
-  flops (1,408 bits) because every type is judged against the window every
-  cycle, and ``mtoe_tx_tmpl`` keeps its own copy for the template build,
-  which reads one session at a time.
 * ``CAPS`` reports the page count as 2 to the power ``PAGE_W``.
 * ``mtoe_tx_frame`` has a ``tcp_snd_lim`` input that only its bound checker
   reads.
