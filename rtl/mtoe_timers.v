@@ -1,10 +1,12 @@
 // Timer wheel
 //
 // Each session has an RTO, a delayed-ACK and a long timer (keepalive, window
-// probe or TIME-WAIT). Commands, commits and the RTT estimator change armed
-// bits, RTO and backoff in flops and write a deadline one stage later into
-// the scanner's regfiles. Expiries found by the scanner set pending bits
-// that are handed to the session engine one at a time on tev_*.
+// probe or TIME-WAIT). Commands, commits and the RTT estimator change the
+// armed bits in flops and write a deadline one stage later into the
+// scanner's regfiles. The RTO is kept as a base value (the initial RTO or
+// the last estimate) in a regfile and a doubling count in flops. Expiries
+// found by the scanner set pending bits that are handed to the session
+// engine one at a time on tev_*.
 `include "mtoe_defs.vh"
 
 module mtoe_timers #(
@@ -62,6 +64,8 @@ module mtoe_timers #(
   localparam TIME_W = `MTOE_TIME_W;
   localparam SEQ_W = `MTOE_SEQ_W;
   localparam BACKOFF_W = 8;
+  localparam SHIFT_W = 6;
+  localparam [SHIFT_W-1:0] SHIFT_LIMIT = TIME_W;
 
   // Timer indexes in touch masks and due flags
   localparam TIMERS = 3;
@@ -107,11 +111,11 @@ module mtoe_timers #(
   reg [SESSIONS-1:0] pend_rto_reg;
   reg [SESSIONS-1:0] pend_delack_reg;
   reg [SESSIONS-1:0] pend_long_reg;
+  reg [SESSIONS-1:0] rto_on_init_reg;
 
-  // Per-session values
-  reg [TIME_W-1:0] rto_reg[0:SESSIONS-1];
+  // Per-session counts
   reg [BACKOFF_W-1:0] backoff_reg[0:SESSIONS-1];
-  reg [SEQ_W-1:0] timed_end_reg[0:SESSIONS-1];
+  reg [SHIFT_W-1:0] rto_shift_reg[0:SESSIONS-1];
 
   // Input registers
   reg in_tcmd_valid_reg;
@@ -178,55 +182,6 @@ module mtoe_timers #(
   wire is_long_stop = cmd_valid && (cmd_op == `MTOE_TCMD_LONG_STOP);
   wire is_clear = cmd_valid && (cmd_op == `MTOE_TCMD_CLEAR);
 
-  // Command operands for its session
-  wire [TIME_W-1:0] cmd_rto = rto_reg[cmd_session];
-  wire [BACKOFF_W-1:0] cmd_backoff = backoff_reg[cmd_session];
-  wire [SEQ_W-1:0] cmd_snd_nxt = frame_snd_nxt[cmd_session*SEQ_W+:SEQ_W];
-  wire [SEQ_W-1:0] cmd_cover = in_tcmd_value_reg - timed_end_reg[cmd_session];
-
-  // Karn mark from a retransmission ending in this cycle
-  wire txs_rtx = in_txs_valid_reg
-      && ((in_txs_kind_reg == `MTOE_STX_RTX_FAST) || (in_txs_kind_reg == `MTOE_STX_RTX_RTO));
-  wire cmd_rtx = timed_rtx_reg[cmd_session] || (txs_rtx && (in_txs_session_reg == cmd_session));
-
-  // Recent commit guard
-  reg [SESSION_W-1:0] guard_session_reg;
-  reg [GUARD_W-1:0] guard_count_reg;
-  wire guard_hit = (guard_count_reg != {GUARD_W{1'b0}}) && (guard_session_reg == cmd_session);
-  wire stop_restart = (cmd_snd_nxt != in_tcmd_value_reg) || guard_hit;
-
-  // RTT sample: the ACK covers the end of the timed segment
-  wire rtt_covered = timing_reg[cmd_session] && !cmd_cover[SEQ_W-1];
-  wire rtt_sample = is_rtt && rtt_covered && !cmd_rtx;
-
-  // Backoff doubling
-  wire [TIME_W:0] rto_double = {cmd_rto, 1'b0};
-  wire [TIME_W-1:0] rto_backed = (rto_double > {1'b0, cfg_rto_max}) ? cfg_rto_max :
-      ((rto_double[TIME_W-1:0] < cfg_rto_min) ? cfg_rto_min : rto_double[TIME_W-1:0]);
-  wire [BACKOFF_W-1:0] backoff_next = (cmd_backoff == {BACKOFF_W{1'b1}}) ? cmd_backoff :
-      cmd_backoff + 1'b1;
-
-  // Commit operands
-  wire [SESSION_W-1:0] commit_session = in_cmt_session_reg;
-  wire commit_valid = in_cmt_valid_reg;
-  wire [SEQ_W-1:0] commit_rcv_nxt = tcp_rcv_nxt[commit_session*SEQ_W+:SEQ_W];
-  wire commit_delack_cancel = commit_valid && (commit_rcv_nxt == in_cmt_ack_reg);
-  wire cmd_clears_timing = is_init || is_clear || (is_rtt && rtt_covered);
-  wire commit_clears_timing = (cmd_session == commit_session) && cmd_clears_timing;
-  wire commit_start_timing = commit_valid && (!timing_reg[commit_session] || commit_clears_timing);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      guard_count_reg   <= {GUARD_W{1'b0}};
-      guard_session_reg <= {SESSION_W{1'b0}};
-    end else if (commit_valid) begin
-      guard_count_reg   <= COMMIT_GUARD[GUARD_W-1:0];
-      guard_session_reg <= commit_session;
-    end else if (guard_count_reg != {GUARD_W{1'b0}}) begin
-      guard_count_reg <= guard_count_reg - 1'b1;
-    end
-  end
-
   // Service picks: deferred commit arms first, then probe mode changes
   wire [SESSIONS-1:0] want_probe = wnd_blocked & ~long_tw_reg;
   wire [SESSIONS-1:0] need_sync = (want_probe & ~(long_probe_reg & long_armed_reg))
@@ -257,38 +212,154 @@ module mtoe_timers #(
     end
   end
 
+  // A service takes the value read port, so it is picked only in a cycle
+  // with no command arriving and then never meets a command.
+  wire service_load = (arm_any || sync_any) && !tcmd_valid;
+  wire [SESSION_W-1:0] service_pick = arm_any ? arm_pick : sync_pick;
+
   always @(posedge clk) begin
     if (rst) begin
       service_valid_reg <= 1'b0;
       service_arm_reg <= 1'b0;
       service_session_reg <= {SESSION_W{1'b0}};
     end else begin
-      service_valid_reg <= arm_any || sync_any;
+      service_valid_reg <= service_load;
       service_arm_reg <= arm_any;
-      service_session_reg <= arm_any ? arm_pick : sync_pick;
+      service_session_reg <= service_pick;
     end
   end
-
-  // A service runs only when no command or commit is on its session and the
-  // command does not write the same deadline, and it re-checks its need
-  // because the pick is one cycle old.
-  wire [SESSION_W-1:0] service_session = service_session_reg;
-  wire cmd_writes_rto = is_start || is_stop || is_restart || is_backoff;
-  wire cmd_writes_long = is_keepalive || is_time_wait;
-  wire service_on_cmd = cmd_valid && (cmd_session == service_session);
-  wire service_on_commit = commit_valid && (commit_session == service_session);
-  wire service_same_port = service_arm_reg ? cmd_writes_rto : cmd_writes_long;
-  wire service_clash = service_on_cmd || service_on_commit || service_same_port;
-  wire service_live = service_valid_reg && !service_clash;
-  wire service_arm = service_live && service_arm_reg && rto_wait_reg[service_session];
-  wire service_sync = service_live && !service_arm_reg && need_sync[service_session];
-  wire service_to_probe = want_probe[service_session];
-  wire [TIME_W-1:0] service_rto = rto_reg[service_session];
 
   // Estimator
   wire est_valid;
   wire [SESSION_W-1:0] est_session;
   wire [TIME_W-1:0] est_rto;
+
+  // A new estimate loses to INIT or BACKOFF of its session in the same cycle
+  wire est_blocked = (is_init || is_backoff) && (cmd_session == est_session);
+  wire est_apply = est_valid && !est_blocked;
+
+  // Value regfiles, read one cycle ahead for the command or the service.
+  // A write in the read cycle is not seen by the read, so it is forwarded.
+  wire [SESSION_W-1:0] value_raddr = tcmd_valid ? tcmd_session : service_pick;
+  wire [TIME_W-1:0] base_read;
+  wire [SEQ_W-1:0] timed_end_read;
+  reg base_fwd_reg;
+  reg [TIME_W-1:0] base_fwd_value_reg;
+  reg timed_end_fwd_reg;
+  reg [SEQ_W-1:0] timed_end_fwd_value_reg;
+  wire commit_valid = in_cmt_valid_reg;
+  wire [SESSION_W-1:0] commit_session = in_cmt_session_reg;
+  wire commit_start_timing;
+
+  mtoe_ram_1r1w #(
+      .WIDTH (TIME_W),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_rto_base (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(value_raddr),
+      .rdata(base_read),
+      .we   (est_apply),
+      .waddr(est_session),
+      .wdata(est_rto)
+  );
+
+  mtoe_ram_1r1w #(
+      .WIDTH (SEQ_W),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_timed_end (
+      .clk  (clk),
+      .re   (tcmd_valid),
+      .raddr(tcmd_session),
+      .rdata(timed_end_read),
+      .we   (commit_start_timing),
+      .waddr(commit_session),
+      .wdata(in_cmt_end_reg)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      base_fwd_reg <= 1'b0;
+      timed_end_fwd_reg <= 1'b0;
+    end else begin
+      base_fwd_reg <= est_apply && (est_session == value_raddr);
+      timed_end_fwd_reg <= commit_start_timing && (commit_session == tcmd_session);
+    end
+    base_fwd_value_reg <= est_rto;
+    timed_end_fwd_value_reg <= in_cmt_end_reg;
+  end
+
+  // Current RTO of the command or service session: the base doubled once
+  // per backoff, clamped. A count of SHIFT_LIMIT stands for any larger one.
+  wire [SESSION_W-1:0] value_session = cmd_valid ? cmd_session : service_session_reg;
+  wire [TIME_W-1:0] rto_base = rto_on_init_reg[value_session] ? rto_init_reg :
+      (base_fwd_reg ? base_fwd_value_reg : base_read);
+  wire [SHIFT_W-1:0] rto_shift = rto_shift_reg[value_session];
+  wire [SHIFT_W-1:0] rto_shift_up = (rto_shift == SHIFT_LIMIT) ? rto_shift : rto_shift + 1'b1;
+  wire [SHIFT_W-1:0] rto_shift_used = is_backoff ? rto_shift_up : rto_shift;
+  wire [2*TIME_W-1:0] rto_wide = {{TIME_W{1'b0}}, rto_base} << rto_shift_used;
+  wire rto_over = (rto_wide[2*TIME_W-1:TIME_W] != {TIME_W{1'b0}}) ||
+      (rto_wide[TIME_W-1:0] > cfg_rto_max);
+  wire [TIME_W-1:0] rto_now = rto_over ? cfg_rto_max :
+      ((rto_wide[TIME_W-1:0] < cfg_rto_min) ? cfg_rto_min : rto_wide[TIME_W-1:0]);
+  wire [BACKOFF_W-1:0] cmd_backoff = backoff_reg[cmd_session];
+  wire [BACKOFF_W-1:0] backoff_next = (cmd_backoff == {BACKOFF_W{1'b1}}) ? cmd_backoff :
+      cmd_backoff + 1'b1;
+
+  // Command operands for its session
+  wire [SEQ_W-1:0] cmd_snd_nxt = frame_snd_nxt[cmd_session*SEQ_W+:SEQ_W];
+  wire [SEQ_W-1:0] timed_end = timed_end_fwd_reg ? timed_end_fwd_value_reg : timed_end_read;
+  wire [SEQ_W-1:0] cmd_cover = in_tcmd_value_reg - timed_end;
+
+  // Karn mark from a retransmission ending in this cycle
+  wire txs_rtx = in_txs_valid_reg
+      && ((in_txs_kind_reg == `MTOE_STX_RTX_FAST) || (in_txs_kind_reg == `MTOE_STX_RTX_RTO));
+  wire cmd_rtx = timed_rtx_reg[cmd_session] || (txs_rtx && (in_txs_session_reg == cmd_session));
+
+  // Recent commit guard
+  reg [SESSION_W-1:0] guard_session_reg;
+  reg [GUARD_W-1:0] guard_count_reg;
+  wire guard_hit = (guard_count_reg != {GUARD_W{1'b0}}) && (guard_session_reg == cmd_session);
+  wire stop_restart = (cmd_snd_nxt != in_tcmd_value_reg) || guard_hit;
+
+  // RTT sample: the ACK covers the end of the timed segment
+  wire rtt_covered = timing_reg[cmd_session] && !cmd_cover[SEQ_W-1];
+  wire rtt_sample = is_rtt && rtt_covered && !cmd_rtx;
+
+  // Commit operands
+  wire [SEQ_W-1:0] commit_rcv_nxt = tcp_rcv_nxt[commit_session*SEQ_W+:SEQ_W];
+  wire commit_delack_cancel = commit_valid && (commit_rcv_nxt == in_cmt_ack_reg);
+  wire cmd_clears_timing = is_init || is_clear || (is_rtt && rtt_covered);
+  wire commit_clears_timing = (cmd_session == commit_session) && cmd_clears_timing;
+  assign commit_start_timing = commit_valid
+      && (!timing_reg[commit_session] || commit_clears_timing);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      guard_count_reg   <= {GUARD_W{1'b0}};
+      guard_session_reg <= {SESSION_W{1'b0}};
+    end else if (commit_valid) begin
+      guard_count_reg   <= COMMIT_GUARD[GUARD_W-1:0];
+      guard_session_reg <= commit_session;
+    end else if (guard_count_reg != {GUARD_W{1'b0}}) begin
+      guard_count_reg <= guard_count_reg - 1'b1;
+    end
+  end
+
+  // A service re-checks its need, because the pick is one cycle old, and
+  // gives way to a commit on its session.
+  wire [SESSION_W-1:0] service_session = service_session_reg;
+  wire cmd_writes_rto = is_start || is_stop || is_restart || is_backoff;
+  wire cmd_writes_long = is_keepalive || is_time_wait;
+  wire service_on_commit = commit_valid && (commit_session == service_session);
+  wire service_live = service_valid_reg && !service_on_commit;
+  wire service_arm = service_live && service_arm_reg && rto_wait_reg[service_session];
+  wire service_sync = service_live && !service_arm_reg && need_sync[service_session];
+  wire service_to_probe = want_probe[service_session];
 
   mtoe_timers_rtt #(
       .SESSIONS (SESSIONS),
@@ -339,8 +410,8 @@ module mtoe_timers #(
       deadline_delack_valid_reg <= cmd_delack_write;
       deadline_long_valid_reg <= cmd_long_write || service_long_write;
     end
-    deadline_rto_session_reg <= cmd_rto_write ? cmd_session : service_session;
-    deadline_rto_interval_reg <= is_backoff ? rto_backed : (cmd_rto_write ? cmd_rto : service_rto);
+    deadline_rto_session_reg <= value_session;
+    deadline_rto_interval_reg <= rto_now;
     deadline_delack_session_reg <= cmd_session;
     if (cmd_long_write) begin
       deadline_long_session_reg  <= cmd_session;
@@ -348,7 +419,7 @@ module mtoe_timers #(
       deadline_long_ts_reg       <= 1'b1;
     end else begin
       deadline_long_session_reg  <= service_session;
-      deadline_long_interval_reg <= service_to_probe ? service_rto : cfg_keepalive;
+      deadline_long_interval_reg <= service_to_probe ? rto_now : cfg_keepalive;
       deadline_long_ts_reg       <= !service_to_probe;
     end
   end
@@ -449,252 +520,233 @@ module mtoe_timers #(
   assign tev_kind    = tev_kind_reg;
   assign tev_limit   = tev_limit_reg;
 
-  // Per-session update. Within one cycle the events of a session are applied
-  // in a fixed order: hand-off of a pending expiry, scanner expiry, Karn
-  // mark, commit cancel of the delayed ACK, command, commit arm and timing
-  // start, service. The command is never lost to the scanner, because a
-  // touched timer is masked out of the expiry for the cycles its deadline
-  // may still be stale.
-  genvar g;
-  generate
-    for (g = 0; g < SESSIONS; g = g + 1) begin : g_session
-      wire cmd_here = cmd_valid && (cmd_session == g[SESSION_W-1:0]);
-      wire commit_here = commit_valid && (commit_session == g[SESSION_W-1:0]);
-      wire service_here = (service_session == g[SESSION_W-1:0]);
-      wire scan_here = (scan_session == g[SESSION_W-1:0]);
-      wire handoff_here = out_load && (out_pick == g[SESSION_W-1:0]);
-      wire karn_here = txs_rtx && (in_txs_session_reg == g[SESSION_W-1:0]);
-      wire estimate_here = est_valid && (est_session == g[SESSION_W-1:0]);
+  // Event masks, one bit for the session each event acts on
+  wire [SESSIONS-1:0] one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+  wire [SESSIONS-1:0] cmd_bit = cmd_valid ? (one << cmd_session) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] commit_bit = commit_valid ? (one << commit_session) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] service_bit = one << service_session;
+  wire [SESSIONS-1:0] scan_bit = one << scan_session;
+  wire [SESSIONS-1:0] handoff_bit = out_load ? (one << out_pick) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] karn_bit = txs_rtx ? (one << in_txs_session_reg) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] none = {SESSIONS{1'b0}};
 
-      reg  rto_armed;
-      reg  rto_wait;
-      reg  delack_armed;
-      reg  long_armed;
-      reg  long_probe;
-      reg  long_tw;
-      reg  keep_on;
-      reg  timing;
-      reg  timed_rtx;
-      reg  pend_rto;
-      reg  pend_delack;
-      reg  pend_long;
+  // Flag updates. Within one cycle the events of a session are applied in a
+  // fixed order: hand-off of a pending expiry, scanner expiry, Karn mark,
+  // commit cancel of the delayed ACK, command, commit arm and timing start,
+  // service. The command is never lost to the scanner, because a touched
+  // timer is masked out of the expiry for the cycles its deadline may still
+  // be stale.
+  reg  [SESSIONS-1:0] rto_armed;
+  reg  [SESSIONS-1:0] rto_wait;
+  reg  [SESSIONS-1:0] delack_armed;
+  reg  [SESSIONS-1:0] long_armed;
+  reg  [SESSIONS-1:0] long_probe;
+  reg  [SESSIONS-1:0] long_tw;
+  reg  [SESSIONS-1:0] keep_on;
+  reg  [SESSIONS-1:0] timing;
+  reg  [SESSIONS-1:0] timed_rtx;
+  reg  [SESSIONS-1:0] pend_rto;
+  reg  [SESSIONS-1:0] pend_delack;
+  reg  [SESSIONS-1:0] pend_long;
+  reg  [SESSIONS-1:0] hit;
 
-      always @(*) begin
-        rto_armed = rto_armed_reg[g];
-        rto_wait = rto_wait_reg[g];
-        delack_armed = delack_armed_reg[g];
-        long_armed = long_armed_reg[g];
-        long_probe = long_probe_reg[g];
-        long_tw = long_tw_reg[g];
-        keep_on = keep_on_reg[g];
-        timing = timing_reg[g];
-        timed_rtx = timed_rtx_reg[g];
-        pend_rto = pend_rto_reg[g];
-        pend_delack = pend_delack_reg[g];
-        pend_long = pend_long_reg[g];
+  always @(*) begin
+    rto_armed = rto_armed_reg;
+    rto_wait = rto_wait_reg;
+    delack_armed = delack_armed_reg;
+    long_armed = long_armed_reg;
+    long_probe = long_probe_reg;
+    long_tw = long_tw_reg;
+    keep_on = keep_on_reg;
+    timing = timing_reg;
+    timed_rtx = timed_rtx_reg;
+    pend_rto = pend_rto_reg;
+    pend_delack = pend_delack_reg;
+    pend_long = pend_long_reg;
 
-        // Hand-off
-        if (handoff_here) begin
-          if (out_rto) begin
-            pend_rto = 1'b0;
-          end else if (out_long) begin
-            pend_long = 1'b0;
-          end else begin
-            pend_delack = 1'b0;
-          end
-        end
+    // Hand-off
+    if (out_rto) begin
+      pend_rto = pend_rto & ~handoff_bit;
+    end else if (out_long) begin
+      pend_long = pend_long & ~handoff_bit;
+    end else begin
+      pend_delack = pend_delack & ~handoff_bit;
+    end
 
-        // Expiry
-        if (scan_here && expire[T_RTO]) begin
-          rto_armed = 1'b0;
-          pend_rto  = 1'b1;
-        end
-        if (scan_here && expire[T_DELACK]) begin
-          delack_armed = 1'b0;
-          pend_delack  = 1'b1;
-        end
-        if (scan_here && expire[T_LONG]) begin
-          long_armed = 1'b0;
-          pend_long  = 1'b1;
-        end
+    // Expiry
+    if (expire[T_RTO]) begin
+      rto_armed = rto_armed & ~scan_bit;
+      pend_rto  = pend_rto | scan_bit;
+    end
+    if (expire[T_DELACK]) begin
+      delack_armed = delack_armed & ~scan_bit;
+      pend_delack  = pend_delack | scan_bit;
+    end
+    if (expire[T_LONG]) begin
+      long_armed = long_armed & ~scan_bit;
+      pend_long  = pend_long | scan_bit;
+    end
 
-        // Karn
-        if (karn_here && timing) begin
-          timed_rtx = 1'b1;
-        end
+    // Karn
+    timed_rtx = timed_rtx | (karn_bit & timing);
 
-        // Delayed-ACK cancel carried by the commit
-        if (commit_here && commit_delack_cancel) begin
-          delack_armed = 1'b0;
-          pend_delack  = 1'b0;
-        end
+    // Delayed-ACK cancel carried by the commit
+    if (commit_delack_cancel) begin
+      delack_armed = delack_armed & ~commit_bit;
+      pend_delack  = pend_delack & ~commit_bit;
+    end
 
-        // Command
-        if (cmd_here) begin
-          case (cmd_op)
-            `MTOE_TCMD_INIT: begin
-              rto_armed = 1'b0;
-              rto_wait = 1'b0;
-              delack_armed = 1'b0;
-              long_armed = 1'b0;
-              long_probe = 1'b0;
-              long_tw = 1'b0;
-              keep_on = 1'b0;
-              timing = 1'b0;
-              timed_rtx = 1'b0;
-              pend_rto = 1'b0;
-              pend_delack = 1'b0;
-              pend_long = 1'b0;
-            end
-            `MTOE_TCMD_RTO_START: begin
-              rto_armed = 1'b1;
-            end
-            `MTOE_TCMD_RTO_STOP: begin
-              rto_armed = stop_restart;
-              rto_wait  = 1'b0;
-              pend_rto  = 1'b0;
-            end
-            `MTOE_TCMD_RTO_RESTART, `MTOE_TCMD_RTO_BACKOFF: begin
-              rto_armed = 1'b1;
-              rto_wait  = 1'b0;
-              pend_rto  = 1'b0;
-            end
-            `MTOE_TCMD_RTT_ACK: begin
-              if (rtt_covered) begin
-                timing = 1'b0;
-              end
-            end
-            `MTOE_TCMD_DELACK_ARM: begin
-              delack_armed = 1'b1;
-            end
-            `MTOE_TCMD_DELACK_STOP: begin
-              delack_armed = 1'b0;
-              pend_delack  = 1'b0;
-            end
-            `MTOE_TCMD_KEEPALIVE: begin
-              keep_on = 1'b1;
-              long_tw = 1'b0;
-              if (!long_probe) begin
-                long_armed = 1'b1;
-                pend_long  = 1'b0;
-              end
-            end
-            `MTOE_TCMD_TIME_WAIT: begin
-              long_tw = 1'b1;
-              keep_on = 1'b0;
-              long_probe = 1'b0;
-              long_armed = 1'b1;
-              pend_long = 1'b0;
-            end
-            `MTOE_TCMD_LONG_STOP: begin
-              long_armed = 1'b0;
-              long_probe = 1'b0;
-              long_tw = 1'b0;
-              keep_on = 1'b0;
-              pend_long = 1'b0;
-            end
-            `MTOE_TCMD_CLEAR: begin
-              rto_armed = 1'b0;
-              rto_wait = 1'b0;
-              delack_armed = 1'b0;
-              long_armed = 1'b0;
-              long_probe = 1'b0;
-              long_tw = 1'b0;
-              keep_on = 1'b0;
-              timing = 1'b0;
-              pend_rto = 1'b0;
-              pend_delack = 1'b0;
-              pend_long = 1'b0;
-            end
-            default: ;
-          endcase
-        end
-
-        // Commit: arm if idle, deadline written later by the service
-        if (commit_here) begin
-          if (!rto_armed) begin
-            rto_armed = 1'b1;
-            rto_wait  = 1'b1;
-          end
-          if (commit_start_timing) begin
-            timing = 1'b1;
-            timed_rtx = 1'b0;
-          end
-        end
-
-        // Service
-        if (service_here && service_arm) begin
-          rto_wait = 1'b0;
-        end
-        // Leaving probe mode drops a probe expiry not yet handed off, since
-        // the window has opened. A re-arm in probe mode keeps it.
-        if (service_here && service_sync) begin
-          if (service_to_probe) begin
-            long_probe = 1'b1;
-            long_armed = 1'b1;
-          end else begin
-            long_probe = 1'b0;
-            long_armed = keep_on;
-            pend_long  = 1'b0;
-          end
+    // Command
+    case (cmd_op)
+      `MTOE_TCMD_INIT, `MTOE_TCMD_CLEAR: begin
+        rto_armed = rto_armed & ~cmd_bit;
+        rto_wait = rto_wait & ~cmd_bit;
+        delack_armed = delack_armed & ~cmd_bit;
+        long_armed = long_armed & ~cmd_bit;
+        long_probe = long_probe & ~cmd_bit;
+        long_tw = long_tw & ~cmd_bit;
+        keep_on = keep_on & ~cmd_bit;
+        timing = timing & ~cmd_bit;
+        pend_rto = pend_rto & ~cmd_bit;
+        pend_delack = pend_delack & ~cmd_bit;
+        pend_long = pend_long & ~cmd_bit;
+        if (cmd_op == `MTOE_TCMD_INIT) begin
+          timed_rtx = timed_rtx & ~cmd_bit;
         end
       end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          rto_armed_reg[g] <= 1'b0;
-          rto_wait_reg[g] <= 1'b0;
-          delack_armed_reg[g] <= 1'b0;
-          long_armed_reg[g] <= 1'b0;
-          long_probe_reg[g] <= 1'b0;
-          long_tw_reg[g] <= 1'b0;
-          keep_on_reg[g] <= 1'b0;
-          timing_reg[g] <= 1'b0;
-          timed_rtx_reg[g] <= 1'b0;
-          pend_rto_reg[g] <= 1'b0;
-          pend_delack_reg[g] <= 1'b0;
-          pend_long_reg[g] <= 1'b0;
-          rto_reg[g] <= {TIME_W{1'b0}};
-          backoff_reg[g] <= {BACKOFF_W{1'b0}};
-        end else begin
-          rto_armed_reg[g] <= rto_armed;
-          rto_wait_reg[g] <= rto_wait;
-          delack_armed_reg[g] <= delack_armed;
-          long_armed_reg[g] <= long_armed;
-          long_probe_reg[g] <= long_probe;
-          long_tw_reg[g] <= long_tw;
-          keep_on_reg[g] <= keep_on;
-          timing_reg[g] <= timing;
-          timed_rtx_reg[g] <= timed_rtx;
-          pend_rto_reg[g] <= pend_rto;
-          pend_delack_reg[g] <= pend_delack;
-          pend_long_reg[g] <= pend_long;
-
-          // A new estimate loses to INIT or BACKOFF in the same cycle
-          if (cmd_here && (cmd_op == `MTOE_TCMD_INIT)) begin
-            rto_reg[g] <= rto_init_reg;
-          end else if (cmd_here && (cmd_op == `MTOE_TCMD_RTO_BACKOFF)) begin
-            rto_reg[g] <= rto_backed;
-          end else if (estimate_here) begin
-            rto_reg[g] <= est_rto;
-          end
-
-          // Any advance of SND.UNA (stop or restart) ends a run of expiries
-          if (cmd_here && ((cmd_op == `MTOE_TCMD_INIT) || (cmd_op == `MTOE_TCMD_RTO_RESTART) ||
-                           (cmd_op == `MTOE_TCMD_RTO_STOP))) begin
-            backoff_reg[g] <= {BACKOFF_W{1'b0}};
-          end else if (cmd_here && (cmd_op == `MTOE_TCMD_RTO_BACKOFF)) begin
-            backoff_reg[g] <= backoff_next;
-          end
+      `MTOE_TCMD_RTO_START: begin
+        rto_armed = rto_armed | cmd_bit;
+      end
+      `MTOE_TCMD_RTO_STOP: begin
+        rto_armed = stop_restart ? (rto_armed | cmd_bit) : (rto_armed & ~cmd_bit);
+        rto_wait  = rto_wait & ~cmd_bit;
+        pend_rto  = pend_rto & ~cmd_bit;
+      end
+      `MTOE_TCMD_RTO_RESTART, `MTOE_TCMD_RTO_BACKOFF: begin
+        rto_armed = rto_armed | cmd_bit;
+        rto_wait  = rto_wait & ~cmd_bit;
+        pend_rto  = pend_rto & ~cmd_bit;
+      end
+      `MTOE_TCMD_RTT_ACK: begin
+        if (rtt_covered) begin
+          timing = timing & ~cmd_bit;
         end
       end
+      `MTOE_TCMD_DELACK_ARM: begin
+        delack_armed = delack_armed | cmd_bit;
+      end
+      `MTOE_TCMD_DELACK_STOP: begin
+        delack_armed = delack_armed & ~cmd_bit;
+        pend_delack  = pend_delack & ~cmd_bit;
+      end
+      `MTOE_TCMD_KEEPALIVE: begin
+        keep_on = keep_on | cmd_bit;
+        long_tw = long_tw & ~cmd_bit;
+        hit = cmd_bit & ~long_probe;
+        long_armed = long_armed | hit;
+        pend_long = pend_long & ~hit;
+      end
+      `MTOE_TCMD_TIME_WAIT: begin
+        long_tw = long_tw | cmd_bit;
+        keep_on = keep_on & ~cmd_bit;
+        long_probe = long_probe & ~cmd_bit;
+        long_armed = long_armed | cmd_bit;
+        pend_long = pend_long & ~cmd_bit;
+      end
+      `MTOE_TCMD_LONG_STOP: begin
+        long_armed = long_armed & ~cmd_bit;
+        long_probe = long_probe & ~cmd_bit;
+        long_tw = long_tw & ~cmd_bit;
+        keep_on = keep_on & ~cmd_bit;
+        pend_long = pend_long & ~cmd_bit;
+      end
+      default: ;
+    endcase
 
-      always @(posedge clk) begin
-        if (commit_here && commit_start_timing) begin
-          timed_end_reg[g] <= in_cmt_end_reg;
-        end
+    // Commit: arm if idle, deadline written later by the service
+    hit = commit_bit & ~rto_armed;
+    rto_armed = rto_armed | hit;
+    rto_wait = rto_wait | hit;
+    if (commit_start_timing) begin
+      timing = timing | commit_bit;
+      timed_rtx = timed_rtx & ~commit_bit;
+    end
+
+    // Service
+    if (service_arm) begin
+      rto_wait = rto_wait & ~service_bit;
+    end
+    // Leaving probe mode drops a probe expiry not yet handed off, since
+    // the window has opened. A re-arm in probe mode keeps it.
+    if (service_sync && service_to_probe) begin
+      long_probe = long_probe | service_bit;
+      long_armed = long_armed | service_bit;
+    end else if (service_sync) begin
+      long_probe = long_probe & ~service_bit;
+      long_armed = (long_armed & ~service_bit) | (keep_on & service_bit);
+      pend_long  = pend_long & ~service_bit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rto_armed_reg <= none;
+      rto_wait_reg <= none;
+      delack_armed_reg <= none;
+      long_armed_reg <= none;
+      long_probe_reg <= none;
+      long_tw_reg <= none;
+      keep_on_reg <= none;
+      timing_reg <= none;
+      timed_rtx_reg <= none;
+      pend_rto_reg <= none;
+      pend_delack_reg <= none;
+      pend_long_reg <= none;
+    end else begin
+      rto_armed_reg <= rto_armed;
+      rto_wait_reg <= rto_wait;
+      delack_armed_reg <= delack_armed;
+      long_armed_reg <= long_armed;
+      long_probe_reg <= long_probe;
+      long_tw_reg <= long_tw;
+      keep_on_reg <= keep_on;
+      timing_reg <= timing;
+      timed_rtx_reg <= timed_rtx;
+      pend_rto_reg <= pend_rto;
+      pend_delack_reg <= pend_delack;
+      pend_long_reg <= pend_long;
+    end
+  end
+
+  // RTO base and counts. Any advance of SND.UNA (stop or restart) ends a
+  // run of expiries, but only a new estimate or INIT undoes the doubling.
+  integer r;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rto_on_init_reg <= {SESSIONS{1'b1}};
+      for (r = 0; r < SESSIONS; r = r + 1) begin
+        backoff_reg[r]   <= {BACKOFF_W{1'b0}};
+        rto_shift_reg[r] <= {SHIFT_W{1'b0}};
+      end
+    end else begin
+      if (est_apply) begin
+        rto_on_init_reg[est_session] <= 1'b0;
+        rto_shift_reg[est_session]   <= {SHIFT_W{1'b0}};
+      end
+      if (is_init) begin
+        rto_on_init_reg[cmd_session] <= 1'b1;
+        rto_shift_reg[cmd_session]   <= {SHIFT_W{1'b0}};
+      end else if (is_backoff) begin
+        rto_shift_reg[cmd_session] <= rto_shift_up;
+      end
+
+      if (is_init || is_restart || is_stop) begin
+        backoff_reg[cmd_session] <= {BACKOFF_W{1'b0}};
+      end else if (is_backoff) begin
+        backoff_reg[cmd_session] <= backoff_next;
       end
     end
-  endgenerate
+  end
 
 endmodule

@@ -149,6 +149,7 @@ module mtoe_timers_rtt #(
   assign rto_value   = below ? cfg_rto_min : (above ? cfg_rto_max : rto_raw_reg);
 
   // Pipeline
+  integer i;
   integer j;
 
   always @(posedge clk) begin
@@ -156,11 +157,9 @@ module mtoe_timers_rtt #(
       valid_reg <= {STAGES{1'b0}};
     end else begin
       valid_reg <= {valid_reg[STAGES-2:0], issue};
-      for (j = 1; j <= STAGES; j = j + 1) begin
-        if (kill_valid && (session_reg[j] == kill_session)) begin
-          if (j < STAGES) begin
-            valid_reg[j] <= 1'b0;
-          end
+      for (i = 1; i < STAGES; i = i + 1) begin
+        if (kill_valid && (session_reg[i] == kill_session)) begin
+          valid_reg[i] <= 1'b0;
         end
       end
       if (kill_valid && issue && (sample_session == kill_session)) begin

@@ -14,7 +14,7 @@ module mtoe_timers_chk #(
     input logic                 est_valid,
     input logic [         31:0] est_rto,
     input logic                 is_backoff,
-    input logic [         31:0] rto_backed,
+    input logic [         31:0] rto_now,
     input logic                 is_init,
     input logic [         31:0] rto_init_reg
 );
@@ -38,7 +38,7 @@ module mtoe_timers_chk #(
     est_valid && range_ok |-> est_rto >= cfg_rto_min && est_rto <= cfg_rto_max);
   a_rto_backoff :
   assert property (@(posedge clk) disable iff (rst)
-    is_backoff && range_ok |-> rto_backed >= cfg_rto_min && rto_backed <= cfg_rto_max);
+    is_backoff && range_ok |-> rto_now >= cfg_rto_min && rto_now <= cfg_rto_max);
   a_rto_init :
   assert property (@(posedge clk) disable iff (rst) is_init && range_ok && $stable(
       cfg_rto_min

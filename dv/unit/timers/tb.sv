@@ -277,14 +277,19 @@ module tb;
     events.delete();
   endtask
 
-  function automatic int unsigned peek_rto(input int s);
-    return u_dut.rto_reg[s];
-  endfunction
-
   function automatic int clamp(input longint value);
     if (value < RTO_MIN) return RTO_MIN;
     if (value > RTO_MAX) return RTO_MAX;
     return int'(value);
+  endfunction
+
+  // The RTO is held as a base (initial RTO or last estimate) in a regfile
+  // and a count of doublings in flops
+  function automatic int unsigned peek_rto(input int s);
+    longint base;
+    if (u_dut.rto_on_init_reg[s]) base = u_dut.rto_init_reg;
+    else base = u_dut.u_rto_base.g_col[0].g_rf32.u_macro.mem[s][31:0];
+    return clamp(base << u_dut.rto_shift_reg[s]);
   endfunction
 
   // Reference RTT estimators: one in the documented fixed point, one in
