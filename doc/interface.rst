@@ -209,10 +209,12 @@ the beat of that frame presented in t+1 was registered before the start
 was seen and goes out unchanged. The frame's next beat is its last, with
 ``tlast`` and ``tuser`` set, and the order's beat 0 is presented in the
 cycle after that cut beat is accepted. At 10 Gb/s pacing this puts beat 0
-four or five cycles after the start. A control frame or retransmission granted in
-the cycle before an order start, whose first beat has not yet been
-presented, is withdrawn without a beat on the wire, and that counts as its
-one cut.
+four or five cycles after the start. A control frame or retransmission
+granted in the cycle before an order start, whose first beat has not yet
+been presented, is withdrawn without a beat on the wire. A withdrawal does
+not count as the frame's one cut, so its next attempt can still be cut
+(for example an ACK granted in the idle cycle after an order's tlast and
+withdrawn by the next start).
 
 The transmit header is 54 bytes (Ethernet, IPv4 without options, TCP
 without options), 58 bytes with an 802.1Q tag, 66 bytes with the
@@ -389,9 +391,10 @@ refilled, and after an order's last beat while a fast retransmission is
 waiting or another transmit request has waited more than 256 cycles. The
 last rule keeps a continuous stream of orders from starving
 retransmissions and control segments. The wait is counted from the last
-grant of any frame, so when several requests are waiting behind a
-continuous stream of orders they are served one frame per hold, in class
-order.
+grant of any frame that was not withdrawn, so when several requests are
+waiting behind a continuous stream of orders they are served one frame per
+hold, in class order, and repeated withdrawals cannot hold a request back
+past the limit.
 
 Strategy receive stream
 -----------------------

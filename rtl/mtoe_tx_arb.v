@@ -2,7 +2,8 @@
 //
 // Control requests from the session engine become per-session flags (with a
 // small count for duplicate ACKs), and one session at a time is picked round
-// robin. Retransmissions read their segment descriptor from the buffer
+// robin. The sequence number of a pending RST waits in a regfile that is read
+// with the pick. Retransmissions read their segment descriptor from the buffer
 // first, and a PREFETCH reads it ahead so that the FAST request can go out
 // in its own cycle. We offer the frame engine a retransmission before a
 // control frame and mark it as allowed to cut a control frame in flight.
@@ -125,7 +126,6 @@ module mtoe_tx_arb #(
   reg [SESSIONS-1:0] probe_reg;
   reg [SESSIONS-1:0] keep_reg;
   reg [SESSIONS*DUP_W-1:0] dup_reg;
-  reg [`MTOE_SEQ_W-1:0] rst_seq_reg[0:SESSIONS-1];
   reg [SESSIONS-1:0] ctl_cut_once_reg;
 
   // Retransmission requests
@@ -177,6 +177,40 @@ module mtoe_tx_arb #(
     end
     cand_session_reg <= pick;
   end
+
+  // RST sequence numbers, read with the pick. An RST request for the picked
+  // session in the read cycle is forwarded, because the read returns the old
+  // word.
+  wire rst_seq_write = ctl_valid && (ctl_kind == `MTOE_CTL_RST);
+  wire [`MTOE_SEQ_W-1:0] rst_seq_read;
+  reg rst_seq_fwd_reg;
+  reg [`MTOE_SEQ_W-1:0] rst_seq_fwd_value_reg;
+
+  mtoe_ram_1r1w #(
+      .WIDTH (`MTOE_SEQ_W),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_rst_seq (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(pick),
+      .rdata(rst_seq_read),
+      .we   (rst_seq_write),
+      .waddr(ctl_session),
+      .wdata(ctl_seq)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rst_seq_fwd_reg <= 1'b0;
+    end else begin
+      rst_seq_fwd_reg <= rst_seq_write && (ctl_session == pick);
+    end
+    rst_seq_fwd_value_reg <= ctl_seq;
+  end
+
+  wire [`MTOE_SEQ_W-1:0] c_rst_seq = rst_seq_fwd_reg ? rst_seq_fwd_value_reg : rst_seq_read;
 
   // Candidate frame of the picked session
   wire [SESSION_W-1:0] cs = cand_session_reg;
@@ -258,7 +292,9 @@ module mtoe_tx_arb #(
   wire want_fast = fast_pend_reg[rs] || (fast_now && rtx_session == rs);
   wire want_rto = rto_pend_reg[rs];
   wire other_fast = (|(fast_pend_reg & ~rd_onehot)) || (fast_now && rtx_session != rs);
-  wire stale = (tcp_snd_una[rs*`MTOE_SEQ_W+:`MTOE_SEQ_W] != rd_una_reg);
+  wire [SESSION_W-1:0] una_session;
+  wire [`MTOE_SEQ_W-1:0] una_now = tcp_snd_una[una_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+  wire stale = (una_now != rd_una_reg);
   wire newer_pref = pref_valid_reg && (pref_session_reg != rs);
   wire holding = (rd_state_reg == RD_HOLD);
   wire rd_release = holding && (stale || (other_fast && !want_fast) ||
@@ -275,6 +311,10 @@ module mtoe_tx_arb #(
   wire rd_start = (rd_state_reg == RD_IDLE) && ((|fast_pick_bits) || (|rto_pick_bits) ||
       pref_valid_reg);
   wire rd_start_pref = rd_start && !(|fast_pick_bits) && !(|rto_pick_bits);
+
+  // One SND.UNA read serves the start of a read and the stale check of a
+  // held descriptor
+  assign una_session = (rd_state_reg == RD_IDLE) ? next_rd_session : rs;
 
   // Starvation guard
   reg [WAIT_W-1:0] wait_reg;
@@ -303,7 +343,7 @@ module mtoe_tx_arb #(
   assign fs_flags = rtx_offer ? FLAG_ACK | FLAG_PSH : c_flags;
   assign fs_slot = rtx_offer ?
       `MTOE_SLOT_ORDER0 + {{(`MTOE_SLOT_W - `MTOE_TYPE_W) {1'b0}}, d_type_reg} : c_slot;
-  assign fs_seq = rtx_offer ? d_seq_reg : rst_seq_reg[cs];
+  assign fs_seq = rtx_offer ? d_seq_reg : c_rst_seq;
   assign fs_len = rtx_offer ? d_len_reg : {`MTOE_LEN_W{1'b0}};
   assign fs_sum = rtx_offer ? d_sum_reg : {`MTOE_CSUM_W{1'b0}};
   assign fs_cut = rtx_offer;
@@ -343,85 +383,97 @@ module mtoe_tx_arb #(
   wire ctl_restore = end_ctl && fs_end_cut;
   wire rtx_restore = end_rtx && fs_end_cut;
 
-  // Per-session flag updates: set, then restore, then clear on grant
+  // Flag updates: set, then restore, then clear on grant
+  wire [SESSIONS-1:0] one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+  wire [SESSIONS-1:0] set_bit = ctl_valid ? (one << ctl_session) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] restore_bit = ctl_restore ? (one << inf_session_reg) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] grant_bit = ctl_grant ? (one << cs) : {SESSIONS{1'b0}};
+
+  function [SESSIONS-1:0] flag_next;
+    input [SESSIONS-1:0] flags;
+    input [`MTOE_CTL_W-1:0] kind;
+    begin
+      flag_next = (flags | ((ctl_kind == kind) ? set_bit : {SESSIONS{1'b0}}) |
+          ((inf_kind_reg == kind) ? restore_bit : {SESSIONS{1'b0}})) &
+          ~((c_kind == kind) ? grant_bit : {SESSIONS{1'b0}});
+    end
+  endfunction
+
+  // A plain ACK is also carried by any other frame with the ACK flag
+  wire [SESSIONS-1:0] ack_next = (ack_reg | ((ctl_kind == `MTOE_CTL_ACK) ? set_bit :
+      {SESSIONS{1'b0}}) | (inf_ack_reg ? restore_bit : {SESSIONS{1'b0}})) &
+      ~(c_flags[`MTOE_FLAG_ACK] ? grant_bit : {SESSIONS{1'b0}});
+
+  // A frame withdrawn before its first beat was presented has not used its
+  // one cut
+  wire end_counts_cut = fs_end_cut && fs_end_sent;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_reg          <= {SESSIONS{1'b0}};
+      chal_reg         <= {SESSIONS{1'b0}};
+      rst_reg          <= {SESSIONS{1'b0}};
+      syn_reg          <= {SESSIONS{1'b0}};
+      fin_reg          <= {SESSIONS{1'b0}};
+      probe_reg        <= {SESSIONS{1'b0}};
+      keep_reg         <= {SESSIONS{1'b0}};
+      ctl_cut_once_reg <= {SESSIONS{1'b0}};
+    end else begin
+      ack_reg   <= ack_next;
+      chal_reg  <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE);
+      rst_reg   <= flag_next(rst_reg, `MTOE_CTL_RST);
+      syn_reg   <= flag_next(syn_reg, `MTOE_CTL_SYN);
+      fin_reg   <= flag_next(fin_reg, `MTOE_CTL_FIN);
+      probe_reg <= flag_next(probe_reg, `MTOE_CTL_PROBE);
+      keep_reg  <= flag_next(keep_reg, `MTOE_CTL_KEEPALIVE);
+      if (end_ctl) begin
+        ctl_cut_once_reg[fs_end_session] <= end_counts_cut;
+      end
+    end
+  end
+
+  // Owed duplicate ACKs
   generate
-    for (g = 0; g < SESSIONS; g = g + 1) begin : g_flags
-      wire set_hit = ctl_valid && (ctl_session == g);
-      wire restore_hit = ctl_restore && (inf_session_reg == g);
-      wire grant_hit = ctl_grant && (cs == g);
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_dup
       wire [DUP_W-1:0] dup = dup_reg[g*DUP_W+:DUP_W];
-      wire [DUP_W:0] dup_up = {1'b0, dup} + {{DUP_W{1'b0}}, set_hit && ctl_kind == `MTOE_CTL_DUPACK} +
-          {{DUP_W{1'b0}}, restore_hit && inf_kind_reg == `MTOE_CTL_DUPACK};
-      wire [DUP_W:0] dup_down = dup_up - {{DUP_W{1'b0}}, grant_hit && c_kind == `MTOE_CTL_DUPACK};
-      wire carries_ack = grant_hit && c_flags[`MTOE_FLAG_ACK];
+      wire dup_set = set_bit[g] && (ctl_kind == `MTOE_CTL_DUPACK);
+      wire dup_restore = restore_bit[g] && (inf_kind_reg == `MTOE_CTL_DUPACK);
+      wire dup_grant = grant_bit[g] && (c_kind == `MTOE_CTL_DUPACK);
+      wire [DUP_W:0] dup_up = {1'b0, dup} + {{DUP_W{1'b0}}, dup_set} + {{DUP_W{1'b0}}, dup_restore};
+      wire [DUP_W:0] dup_down = dup_up - {{DUP_W{1'b0}}, dup_grant};
 
       always @(posedge clk) begin
         if (rst) begin
-          ack_reg[g]              <= 1'b0;
-          chal_reg[g]             <= 1'b0;
-          rst_reg[g]              <= 1'b0;
-          syn_reg[g]              <= 1'b0;
-          fin_reg[g]              <= 1'b0;
-          probe_reg[g]            <= 1'b0;
-          keep_reg[g]             <= 1'b0;
           dup_reg[g*DUP_W+:DUP_W] <= {DUP_W{1'b0}};
-          ctl_cut_once_reg[g]     <= 1'b0;
         end else begin
-          ack_reg[g] <= ((ack_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_ACK) ||
-              (restore_hit && inf_ack_reg)) && !carries_ack);
-          chal_reg[g] <= ((chal_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_CHALLENGE) ||
-              (restore_hit && inf_kind_reg == `MTOE_CTL_CHALLENGE)) &&
-              !(grant_hit && c_kind == `MTOE_CTL_CHALLENGE));
-          rst_reg[g] <= ((rst_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_RST) ||
-              (restore_hit && inf_kind_reg == `MTOE_CTL_RST)) &&
-              !(grant_hit && c_kind == `MTOE_CTL_RST));
-          syn_reg[g] <= ((syn_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_SYN) ||
-              (restore_hit && inf_kind_reg == `MTOE_CTL_SYN)) &&
-              !(grant_hit && c_kind == `MTOE_CTL_SYN));
-          fin_reg[g] <= ((fin_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_FIN) ||
-              (restore_hit && inf_kind_reg == `MTOE_CTL_FIN)) &&
-              !(grant_hit && c_kind == `MTOE_CTL_FIN));
-          probe_reg[g] <= ((probe_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_PROBE) ||
-              (restore_hit && inf_kind_reg == `MTOE_CTL_PROBE)) &&
-              !(grant_hit && c_kind == `MTOE_CTL_PROBE));
-          keep_reg[g] <= ((keep_reg[g] || (set_hit && ctl_kind == `MTOE_CTL_KEEPALIVE) ||
-              (restore_hit && inf_kind_reg == `MTOE_CTL_KEEPALIVE)) &&
-              !(grant_hit && c_kind == `MTOE_CTL_KEEPALIVE));
           dup_reg[g*DUP_W+:DUP_W] <= (dup_down > {1'b0, DUP_MAX}) ? DUP_MAX : dup_down[DUP_W-1:0];
-          if (end_ctl && fs_end_session == g) begin
-            ctl_cut_once_reg[g] <= fs_end_cut;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (set_hit && ctl_kind == `MTOE_CTL_RST) begin
-          rst_seq_reg[g] <= ctl_seq;
-        end
-      end
-
-      // Retransmission flags: set, restore after a cut, clear when granted or nothing is left
-      wire rtx_hit = (rs == g);
-      wire none_found = (rd_state_reg == RD_WAIT) && rr_desc_valid && !rr_desc_found && rtx_hit;
-      always @(posedge clk) begin
-        if (rst) begin
-          fast_pend_reg[g]    <= 1'b0;
-          rto_pend_reg[g]     <= 1'b0;
-          rtx_cut_once_reg[g] <= 1'b0;
-        end else begin
-          fast_pend_reg[g] <= ((fast_pend_reg[g] || (fast_now && rtx_session == g) ||
-              (rtx_restore && rtx_hit && inf_fast_reg)) &&
-              !(rtx_grant && rtx_hit) && !none_found);
-          rto_pend_reg[g] <= ((rto_pend_reg[g] || (rto_now && rtx_session == g) ||
-              (rtx_restore && rtx_hit && inf_rto_reg)) &&
-              !(rtx_grant && rtx_hit) && !none_found);
-          if (end_rtx && fs_end_session == g) begin
-            rtx_cut_once_reg[g] <= fs_end_cut;
-          end
         end
       end
     end
   endgenerate
+
+  // Retransmission flags: set, restore after a cut, clear when granted or
+  // nothing is left
+  wire [SESSIONS-1:0] rtx_set_bit = rtx_valid ? (one << rtx_session) : {SESSIONS{1'b0}};
+  wire none_found = (rd_state_reg == RD_WAIT) && rr_desc_valid && !rr_desc_found;
+  wire [SESSIONS-1:0] rtx_clear_bit = (rtx_grant || none_found) ? rd_onehot : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] rtx_restore_bit = rtx_restore ? rd_onehot : {SESSIONS{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fast_pend_reg    <= {SESSIONS{1'b0}};
+      rto_pend_reg     <= {SESSIONS{1'b0}};
+      rtx_cut_once_reg <= {SESSIONS{1'b0}};
+    end else begin
+      fast_pend_reg <= (fast_pend_reg | (fast_now ? rtx_set_bit : {SESSIONS{1'b0}}) |
+          (inf_fast_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
+      rto_pend_reg <= (rto_pend_reg | (rto_now ? rtx_set_bit : {SESSIONS{1'b0}}) |
+          (inf_rto_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
+      if (end_rtx) begin
+        rtx_cut_once_reg[fs_end_session] <= end_counts_cut;
+      end
+    end
+  end
 
   // Reader sequence
   always @(posedge clk) begin
@@ -441,7 +493,7 @@ module mtoe_tx_arb #(
           if (rd_start) begin
             rd_state_reg   <= RD_REQ;
             rd_session_reg <= next_rd_session;
-            rd_una_reg     <= tcp_snd_una[next_rd_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+            rd_una_reg     <= una_now;
           end
         end
         RD_REQ: begin
@@ -476,13 +528,32 @@ module mtoe_tx_arb #(
   end
 
   // Wait counter for the fairness hold
-  wire waiting = (|fast_pend_reg) || (|rto_pend_reg) || cand_valid_reg;
+  wire waiting = (|fast_pend_reg) || (|rto_pend_reg) || cand_valid_reg || (|elig);
+
+  // A grant restarts the wait. A shadow count goes on as if the last grant
+  // had not happened, and a frame withdrawn before its first beat takes the
+  // wait back from it, so withdrawals cannot starve a request.
+  reg [WAIT_W-1:0] wait_shadow_reg;
+  wire end_withdrawn = fs_end_valid && fs_end_cut && !fs_end_sent;
+  wire [WAIT_W-1:0] wait_up = starved ? wait_reg : wait_reg + 1'b1;
 
   always @(posedge clk) begin
-    if (rst || grant || !waiting) begin
+    if (rst) begin
       wait_reg <= {WAIT_W{1'b0}};
-    end else if (!starved) begin
-      wait_reg <= wait_reg + 1'b1;
+      wait_shadow_reg <= {WAIT_W{1'b0}};
+    end else begin
+      if (end_withdrawn) begin
+        wait_reg <= wait_shadow_reg;
+      end else if (grant || !waiting) begin
+        wait_reg <= {WAIT_W{1'b0}};
+      end else begin
+        wait_reg <= wait_up;
+      end
+      if (grant) begin
+        wait_shadow_reg <= wait_up;
+      end else if (wait_shadow_reg <= STARVE_LIMIT) begin
+        wait_shadow_reg <= wait_shadow_reg + 1'b1;
+      end
     end
   end
 

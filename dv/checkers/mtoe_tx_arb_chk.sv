@@ -30,6 +30,7 @@ module mtoe_tx_arb_chk #(
     input logic [  SESSION_W-1:0] fs_end_session,
     input logic [`MTOE_STX_W-1:0] fs_end_kind,
     input logic                   fs_end_cut,
+    input logic                   fs_end_sent,
 
     input logic arb_hold
 );
@@ -75,7 +76,7 @@ module mtoe_tx_arb_chk #(
   a_order_first :
   assert property (ord_req |-> !(fs_valid && fs_ready));
 
-  // A request whose frame was cut is not cut on its next attempt
+  // A request whose frame was cut on the wire is not cut on its next attempt
   logic [SESSIONS-1:0] ctl_cut_seen;
   logic [SESSIONS-1:0] rtx_cut_seen;
   always_ff @(posedge clk) begin
@@ -84,9 +85,9 @@ module mtoe_tx_arb_chk #(
       rtx_cut_seen <= '0;
     end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
       if (is_rtx(fs_end_kind)) begin
-        rtx_cut_seen[fs_end_session] <= fs_end_cut;
+        rtx_cut_seen[fs_end_session] <= fs_end_cut && fs_end_sent;
       end else begin
-        ctl_cut_seen[fs_end_session] <= fs_end_cut;
+        ctl_cut_seen[fs_end_session] <= fs_end_cut && fs_end_sent;
       end
     end
   end
@@ -155,5 +156,6 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_end_session(fs_end_session),
     .fs_end_kind   (fs_end_kind),
     .fs_end_cut    (fs_end_cut),
+    .fs_end_sent   (fs_end_sent),
     .arb_hold      (arb_hold)
 );

@@ -1,6 +1,8 @@
 +incdir+dv/tb_common
 dv/macros/fakeram7_2048x39.v
+dv/macros/fakeregfile_32x46.v
 rtl/mtoe_ram_sp.v
+rtl/mtoe_ram_1r1w.v
 rtl/mtoe_tx_tmpl.v
 rtl/mtoe_tx_frame_state.v
 rtl/mtoe_tx_frame_hdr.v

@@ -717,6 +717,7 @@ module tb;
   // A request granted and withdrawn before its first beat reached the MAC
   // shows only at the arbiter, so it is counted there for the report.
   int attempts_req = 0;
+  int withdrawn_req = 0;
 
   // +trace=N prints 60 cycles of handshakes from cycle N
   longint trace_from = 0;
@@ -752,6 +753,7 @@ module tb;
       check_result();
       strategy_drive();
       if (fs_end_valid && fs_end_session == REQ) attempts_req++;
+      if (fs_end_valid && fs_end_session == REQ && fs_end_cut && !fs_end_sent) withdrawn_req++;
     end
   end
 
@@ -1123,6 +1125,80 @@ module tb;
     if (ord2.first - t2 > behind_max[kind]) behind_max[kind] = int'(ord2.first - t2);
   endtask
 
+  // 5. An ACK granted in the idle cycle after an order's tlast and withdrawn
+  // by the next start before its first beat has not used its one cut. Its
+  // retry is cut by a start while it is on the wire, and the order's beat 0
+  // follows the cut beat.
+  int withdraw_tries = 0;
+  int withdraw_runs = 0;
+
+  task automatic withdraw_then_cut(int run);
+    int xi;
+    int ri;
+    int seen_then;
+    int skip;
+    longint t;
+    longint begun;
+    WireFrame retry;
+    WireFrame ord;
+    quiesce();
+    mac_phase = run % PACE_PERIOD;
+    long_percent = 0;
+    abort_percent = 0;
+    only_session = 0;
+    only_type = 0;
+    drive_mode = DRIVE_ONE;
+    withdraw_tries++;
+    xi = wire_log.size();
+    start_one(t);
+    while (!(wire_on && wire_cur.session == 0)) @(negedge clk);
+    request(KIND_ACK);
+    seen_then = withdrawn_req;
+    while (!(tvalid && tlast)) @(negedge clk);
+    start_one(t);
+    wait_log(xi + 2);
+    if (wire_log.size() < xi + 2) return;
+    if (withdrawn_req == seen_then) begin
+      only_session = -1;
+      only_type = -1;
+      return;
+    end
+    withdraw_runs++;
+    checks++;
+    if (wire_log[xi+1].session != 0) error($sformatf("run %0d: withdrawn ACK went ahead", run));
+
+    // The retry is on the wire when the next start comes
+    begun = cycle;
+    while (!(wire_on && wire_cur.session == REQ)) begin
+      @(negedge clk);
+      if (cycle - begun > FRAME_TIMEOUT) begin
+        error("ACK not sent again after the withdrawal");
+        return;
+      end
+    end
+    skip = 1 + run % 3;
+    while (wire_on && wire_cur.beats < skip) @(negedge clk);
+    ri = wire_log.size();
+    start_one(t);
+    only_session = -1;
+    only_type = -1;
+    wait_log(ri + 2);
+    if (wire_log.size() < ri + 2) return;
+    retry = wire_log[ri];
+    ord   = wire_log[ri+1];
+    if (retry.session != REQ) error($sformatf("run %0d: frame in flight is not the retry", run));
+    else if (!retry.user)
+      error($sformatf("run %0d: retry after a withdrawal was not cut by the start", run));
+    if (ord.session != 0) error($sformatf("run %0d: frame after the cut is not the order", run));
+    else if (ord.first != retry.last + 1)
+      error($sformatf(
+            "run %0d: order beat 0 %0d cycles after the cut beat was taken", run, ord.first - retry.last
+            ));
+
+    // The attempt after the cut goes out whole
+    wait_req_frame(ri + 2, 1, ri);
+  endtask
+
   // Start to wire on an idle link
   task automatic idle_start(int run);
     int xi;
@@ -1261,6 +1337,11 @@ module tb;
             long_max[k]
         );
     end
+    for (int run = 0; run < 2 * PACE_PERIOD; run++) withdraw_then_cut(run);
+    quiesce();
+    $display("ACK withdrawn before its first beat, then cut on the wire: %0d of %0d runs",
+             withdraw_runs, withdraw_tries);
+
     $display("request frames: %0d good, %0d cut on the wire, %0d grants in all", req_good, req_cut,
              attempts_req);
     $display("orders: %0d started, %0d sent, %0d aborted", orders_started, orders_sent,
@@ -1272,7 +1353,7 @@ module tb;
     if (errors == 0 && checks > 0 && idle_runs > 0 && fair_runs[0] > 0 && fair_runs[1] > 0 && wait_runs[KIND_RTO] > 0 &&
         wait_runs[KIND_ACK] > 0 && past_limit[KIND_RTO] > 0 && past_limit[KIND_ACK] > 0 && cut_runs[KIND_ACK] > 0 &&
         cut_runs[KIND_RTO] > 0 && cut_runs[KIND_FAST] > 0 && long_runs[KIND_RTO] > 0 &&
-        long_runs[KIND_FAST] > 0 && orders_sent > 0 && orders_aborted > 0)
+        long_runs[KIND_FAST] > 0 && withdraw_runs > 0 && orders_sent > 0 && orders_aborted > 0)
       $display("PASS tx_fair: %0d checks", checks);
     else $display("FAIL tx_fair: %0d errors, %0d checks", errors, checks);
     $finish;
