@@ -365,58 +365,56 @@ module mtoe_conn_mgr #(
   assign hev_data    = data_reg;
 
   // Per-session flags
+  wire [SESSIONS-1:0] one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+  wire [SESSIONS-1:0] cmd_bit = one << session_reg;
+  wire [SESSIONS-1:0] est_bit = one << est_session;
+  wire [SESSIONS-1:0] pick_bit = one << est_pick;
+  wire [SESSIONS-1:0] built_bit = one << bld_session_reg;
+  wire close_taken = (state_reg == S_CHECK) && (op_reg == `MTOE_CMD_CLOSE)
+      && (check_refuse == `MTOE_REFUSE_NONE);
+  wire close_refused = event_end && (op_reg == `MTOE_CMD_CLOSE)
+      && (hev_refuse != `MTOE_REFUSE_NONE);
+  wire key_change = lookup_end && (lk_cmd_refuse == `MTOE_REFUSE_NONE);
+  wire [SESSIONS-1:0] closed;
+
   genvar g;
   generate
-    for (g = 0; g < SESSIONS; g = g + 1) begin : g_session
-      wire here = (session_reg == g[SESSION_W-1:0]);
-      wire closed = (tcp_state[g*STATE_W+:STATE_W] == `MTOE_ST_CLOSED);
-      wire est_here = est_valid && (est_session == g[SESSION_W-1:0]);
-
-      always @(posedge clk) begin
-        if (rst) begin
-          inserted_reg[g] <= 1'b0;
-          tmpl_ready_reg[g] <= 1'b0;
-          closing_reg[g] <= 1'b0;
-          est_pend_reg[g] <= 1'b0;
-          est_ts_reg[g] <= 1'b0;
-          est_ws_reg[g] <= 1'b0;
-        end else begin
-          if (lookup_end && here && (lk_cmd_refuse == `MTOE_REFUSE_NONE)) begin
-            inserted_reg[g] <= (op_reg == `MTOE_CMD_INSERT);
-          end
-
-          // A CLOSE that the session engine refused lets orders start again
-          if (closed || (event_end && here && (op_reg == `MTOE_CMD_CLOSE)
-              && (hev_refuse != `MTOE_REFUSE_NONE))) begin
-            closing_reg[g] <= 1'b0;
-          end
-          if ((state_reg == S_CHECK) && here && (op_reg == `MTOE_CMD_CLOSE)
-              && (check_refuse == `MTOE_REFUSE_NONE)) begin
-            closing_reg[g] <= 1'b1;
-          end
-
-          // OPEN is broadcast after any earlier build has finished, so
-          // clearing here also cancels a build that the last connection
-          // still had pending.
-          if (est_build_grant && (est_pick == g[SESSION_W-1:0])) begin
-            est_pend_reg[g] <= 1'b0;
-          end
-          if (est_build_done && (bld_session_reg == g[SESSION_W-1:0])) begin
-            tmpl_ready_reg[g] <= 1'b1;
-          end
-          if (open_valid_reg && here) begin
-            tmpl_ready_reg[g] <= 1'b0;
-            est_pend_reg[g]   <= 1'b0;
-          end
-          if (est_here) begin
-            est_pend_reg[g] <= 1'b1;
-            est_ts_reg[g]   <= est_ts_ok;
-            est_ws_reg[g]   <= est_ws_ok;
-          end
-        end
-      end
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_closed
+      assign closed[g] = (tcp_state[g*STATE_W+:STATE_W] == `MTOE_ST_CLOSED);
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inserted_reg   <= {SESSIONS{1'b0}};
+      tmpl_ready_reg <= {SESSIONS{1'b0}};
+      closing_reg    <= {SESSIONS{1'b0}};
+      est_pend_reg   <= {SESSIONS{1'b0}};
+      est_ts_reg     <= {SESSIONS{1'b0}};
+      est_ws_reg     <= {SESSIONS{1'b0}};
+    end else begin
+      if (key_change) begin
+        inserted_reg[session_reg] <= (op_reg == `MTOE_CMD_INSERT);
+      end
+
+      // A CLOSE that the session engine refused lets orders start again
+      closing_reg <= (closing_reg & ~closed & ~(close_refused ? cmd_bit : {SESSIONS{1'b0}}))
+          | (close_taken ? cmd_bit : {SESSIONS{1'b0}});
+
+      // OPEN is broadcast after any earlier build has finished, so
+      // clearing here also cancels a build that the last connection
+      // still had pending.
+      tmpl_ready_reg <= (tmpl_ready_reg | (est_build_done ? built_bit : {SESSIONS{1'b0}}))
+          & ~(open_valid_reg ? cmd_bit : {SESSIONS{1'b0}});
+      est_pend_reg <= (est_pend_reg & ~(est_build_grant ? pick_bit : {SESSIONS{1'b0}})
+          & ~(open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
+          | (est_valid ? est_bit : {SESSIONS{1'b0}});
+      if (est_valid) begin
+        est_ts_reg[est_session] <= est_ts_ok;
+        est_ws_reg[est_session] <= est_ws_ok;
+      end
+    end
+  end
 
   assign tmpl_ready   = tmpl_ready_reg;
   assign conn_closing = closing_reg;
