@@ -402,8 +402,11 @@ Timers
 
 ``mtoe_timers`` keeps for each session an RTO deadline, a delayed-ACK
 deadline and one long deadline (keepalive and window probe, or TIME-WAIT),
-with SRTT, RTTVAR, RTO and a backoff count, in 1R1W regfiles with the
-armed bits in flops. The long timer also runs in FIN-WAIT-2, armed with
+with SRTT, RTTVAR, the RTO base and the end of the timed segment, in 1R1W
+regfiles. The armed bits, the backoff count and the count of RTO doublings
+stay in flops. The RTO in use is the base (the initial RTO or the last
+estimate) doubled once per backoff and clamped to the maximum, so a
+backoff never has to write the regfile. The long timer also runs in FIN-WAIT-2, armed with
 the TIME-WAIT interval, and closes a session whose peer never sends its
 FIN. A prescaler gives a 1 us tick that drives the RTO,
 delayed-ACK and long timers. A scanner visits one session every one or
@@ -470,8 +473,12 @@ Memories
      - ``fakeregfile_128x64``
      - 1R1W
    * - Timer table
-     - 32 x about 240 bits
-     - 6 x ``fakeregfile_32x46``
+     - 32 x 256 bits
+     - 8 x ``fakeregfile_32x46``
+     - 1R1W
+   * - Arbiter RST sequence numbers
+     - 32 x 32 bits
+     - ``fakeregfile_32x46``
      - 1R1W
 
 Anything of 4,096 bits or less stays in flops. Every RAM sits behind
