@@ -2,8 +2,7 @@
 //
 // Control requests from the session engine become per-session flags (with a
 // small count for duplicate ACKs), and one session at a time is picked round
-// robin. The sequence number of a pending RST waits in a regfile that is read
-// with the pick. Retransmissions read their segment descriptor from the buffer
+// robin. Retransmissions read their segment descriptor from the buffer
 // first, and a PREFETCH reads it ahead so that the FAST request can go out
 // in its own cycle. We offer the frame engine a retransmission before a
 // control frame and mark it as allowed to cut a control frame in flight.
