@@ -249,12 +249,29 @@ B - 11 cycles late, and its beat 0 reaches an idle link in
 t + 2 + max(0, B - 11). Messages of up to 88 bytes meet the 2-cycle
 start-to-wire figure.
 
-``order_ready`` for a session is high when the session is ESTABLISHED or
-CLOSE-WAIT, its templates are built, and its longest message fits under
-all three limits (64 pages per session, free pages in the pool, and the
-peer's window). A start for a session that is not ready is accepted and
-answered with REFUSED at once, so one closed window never blocks the
-shared order channel.
+``order_ready`` has one bit per session and message type. A type's bit is
+high when the session is ESTABLISHED or CLOSE-WAIT, its templates are
+built, and that type's own message fits under all three limits (64 pages
+per session, free pages in the pool, and the peer's window). A start whose
+bit is low is accepted and answered with REFUSED at once, so one closed
+window never blocks the shared order channel, and a short message can go
+out while a long one of the same session waits.
+
+The controller keeps the four message lengths of every session in flops,
+because all 128 of them are compared every cycle. Each entry holds the
+length minus one, or all ones for a length that cannot be started (zero
+or over 1,024 bytes). With that form the page count minus one is bits 9:8,
+the last beat is bits 9:3 and the last tkeep is a decode of bits 2:0, so
+the start cycle reads one entry and its ready bit (a 128:1 select) and
+needs no add on the way to the launch and to the payload checks. Per
+session we compute the window room (send limit minus SND.NXT) once. Each
+type then needs only an 11-bit compare of the room's low bits with its
+length, because subtracting a length below 2048 can only flip bit 31 of
+the room through a borrow that runs over zeros in bits 30:11. The page
+cap and the pool are clamped to four pages, so their checks are 3-bit
+compares. The index of the longest startable type of each session is
+kept beside the table (updated the cycle after a length write) for
+``wnd_blocked``.
 
 Transmit arbitration
 ~~~~~~~~~~~~~~~~~~~~
@@ -420,8 +437,11 @@ Timers
 
 ``mtoe_timers`` keeps for each session an RTO deadline, a delayed-ACK
 deadline and one long deadline (keepalive and window probe, or TIME-WAIT),
-with SRTT, RTTVAR, RTO and a backoff count, in 1R1W regfiles with the
-armed bits in flops. The long timer also runs in FIN-WAIT-2, armed with
+with SRTT, RTTVAR, the RTO base and the end of the timed segment, in 1R1W
+regfiles. The armed bits, the backoff count and the count of RTO doublings
+stay in flops. The RTO in use is the base (the initial RTO or the last
+estimate) doubled once per backoff and clamped to the maximum, so a
+backoff never has to write the regfile. The long timer also runs in FIN-WAIT-2, armed with
 the TIME-WAIT interval, and closes a session whose peer never sends its
 FIN. A prescaler gives a 1 us tick that drives the RTO,
 delayed-ACK and long timers. A scanner visits one session every one or
@@ -498,8 +518,12 @@ Memories
      - ``fakeregfile_128x64``
      - 1R1W
    * - Timer table
-     - 32 x about 240 bits
-     - 6 x ``fakeregfile_32x46``
+     - 32 x 256 bits
+     - 8 x ``fakeregfile_32x46``
+     - 1R1W
+   * - Arbiter RST sequence numbers
+     - 32 x 32 bits
+     - ``fakeregfile_32x46``
      - 1R1W
    * - Receive window parameter
      - 32 x 32 bits
@@ -565,6 +589,12 @@ Start to wire
 If a control frame or a retransmission is in flight, it is cut and the
 order's beat 0 follows in the cycle after the cut beat is accepted.
 
+The start cycle is kept short on purpose. The controller selects one
+length-table entry and its ready bit by session and type, decodes the last
+beat, the last tkeep and the launch-at-once bit from that entry without an
+add, and hands the launch to the frame engine, which registers the
+template read. The session's SND.NXT is selected only into registers.
+
 Late fields and the checksum beat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -579,14 +609,32 @@ in a row:
     t+4     beat 1
     t+6     beat 2
     t+8     beat 3
-    t+10    beat 4        last late field taken
-    t+11                  fold, first cycle
-    t+12    beat 5        fold done, resolution asked, commit applied
+    t+10    beat 4        last late field taken, old and new words reduced
+    t+11                  fold accumulated, end-around add
+    t+12    beat 5        payload sum final, resolution asked, commit applied
     t+13                  beat 6 (checksum) presented
 
 So a late field taken by t+10 has exactly the two cycles its fold needs.
 The 10-cycle figure itself comes from the wire: 8 bytes of preamble and 48
 header bytes go out before the checksum bytes.
+
+The payload sum is a two-stage pipeline, and a payload beat and a fold
+take the same path. In the cycle a beat is staged, its four 16-bit words
+go through two carry-save adders and leave as a sum and a carry word. A
+late field for a summed flop beat does the same with its terms ~m and m'
+(RFC 1624 section 3), eight words through four carry-save levels after the
+16:1 read of the old beat. In the next cycle the running sum and the two
+pairs (five words) pass three more carry-save levels, and one 16-bit add
+with end-around carry closes the loop. Carries out of bit 15 are rotated
+into bit 0 at every level, because 2^16 is 1 modulo 2^16 - 1, so every
+word stays 16 bits wide. The carry-save pair is zero only when every
+operand is zero, so the result is bit for bit the plain one's complement
+sum, including the choice between 0x0000 and 0xFFFF.
+
+Both paths therefore finish two cycles after their input, as before. The
+last payload beat taken in t+10 and a late field taken in t+10 are both in
+the sum in t+12, when beat 5 is accepted in the worst phase. Every row of
+the deadline table in the interface specification holds unchanged.
 
 Receive latency
 ~~~~~~~~~~~~~~~
