@@ -119,7 +119,17 @@ State ownership
 
 Every per-session field has exactly one writer. Other units only read a
 copy that the owner publishes in flops, one cycle after its own write,
-and they change the field only by sending the owner a request.
+and they change the field only by sending the owner a request. A field
+that is read for one session at a time, addressed a cycle ahead, is
+published in a 1R1W regfile written in the same cycle instead (TS.Recent
+for the frame engine).
+
+Of the session engine's other tables, the state, SND.UNA + SND.WND and
+SND.UNA must stay in flops, because the speculative controller, the
+arbiter and the buffer look at every session, or at a session picked in
+the same cycle. RCV.NXT and RCV.NXT + RCV.WND are read one session at a
+time, by the frame engine, by delivery and at a commit by the timers, and
+can move to regfiles once every reader addresses them a cycle ahead.
 
 .. list-table::
    :header-rows: 1
@@ -529,10 +539,14 @@ Memories
      - 32 x 32 bits
      - ``fakeregfile_32x46``
      - 1R1W
+   * - Published TS.Recent
+     - 32 x 32 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
 
-Anything of 4,096 bits or less stays in flops, except the IP ID table and
-the receive window parameter, which are read for one session at a time and
-take one regfile macro each. Every RAM sits behind
+Anything of 4,096 bits or less stays in flops, except the IP ID table, the
+receive window parameter and the published TS.Recent, which are read for
+one session at a time and take one regfile macro each. Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 

@@ -686,7 +686,11 @@ Unit boundaries
 
 Each per-session field has one owner. The owner publishes a copy in flops,
 updated in the cycle after its own write, and other units read only that
-copy. Any other unit changes owned state by sending a request, and a
+copy. A field that is only ever read for one session at a time can be
+published in a 1R1W regfile instead, written in the same cycle as the
+flops would be. A read presented in cycle t returns the word in t+1, and a
+read in the cycle of a write returns the old value, so the reader sees
+what it would have sampled from flops in cycle t. Any other unit changes owned state by sending a request, and a
 request that was decided on another unit's state carries the value it was
 decided on so the owner can tell whether it is still current.
 
@@ -710,9 +714,11 @@ Published state
      - ``mtoe_rx_tcp``
      - RCV.NXT + RCV.WND, the right edge of the receive window. It never
        moves left, so a stale copy is a conservative edge.
-   * - ``tcp_ts_recent``
+   * - ``ts_rd_*``
      - ``mtoe_rx_tcp``
-     - TS.Recent, stamped as TSecr.
+     - TS.Recent, stamped as TSecr, in a regfile. ``mtoe_tx_frame`` reads
+       it with ``ts_rd_valid`` and ``ts_rd_session`` and gets
+       ``ts_rd_data`` one cycle later.
    * - ``tcp_snd_una``
      - ``mtoe_rx_tcp``
      - SND.UNA. In SYN-SENT it is the ISN.

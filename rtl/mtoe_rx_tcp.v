@@ -80,9 +80,13 @@ module mtoe_rx_tcp #(
     output wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim,
-    output wire [   SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim,
+
+    // TS.Recent by session, one cycle after the read
+    input  wire                  ts_rd_valid,
+    input  wire [ SESSION_W-1:0] ts_rd_session,
+    output wire [`MTOE_TS_W-1:0] ts_rd_data,
 
     // Handshake settled
     output reg                 est_valid,
@@ -177,7 +181,6 @@ module mtoe_rx_tcp #(
   reg [STATE_W-1:0] pub_state_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_rcv_nxt_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_rcv_lim_reg[0:SESSIONS-1];
-  reg [TS_W-1:0] pub_ts_recent_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_snd_una_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_snd_lim_reg[0:SESSIONS-1];
 
@@ -1045,6 +1048,24 @@ module mtoe_rx_tcp #(
     end
   end
 
+  // TS.Recent is only ever read for one session at a time, by the frame
+  // engine a cycle ahead, so its published copy is a regfile written at
+  // write-back like the flops
+  mtoe_ram_1r1w #(
+      .WIDTH (TS_W),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_ts_recent_ram (
+      .clk  (clk),
+      .re   (ts_rd_valid),
+      .raddr(ts_rd_session),
+      .rdata(ts_rd_data),
+      .we   (w_valid_reg),
+      .waddr(w_session_reg),
+      .wdata(w_ts_recent)
+  );
+
   // Published state and session parameters
   generate
     for (s = 0; s < SESSIONS; s = s + 1) begin : g_session
@@ -1052,19 +1073,17 @@ module mtoe_rx_tcp #(
 
       always @(posedge clk) begin
         if (rst) begin
-          pub_state_reg[s]     <= `MTOE_ST_CLOSED;
-          pub_rcv_nxt_reg[s]   <= {SEQ_W{1'b0}};
-          pub_rcv_lim_reg[s]   <= {SEQ_W{1'b0}};
-          pub_ts_recent_reg[s] <= {TS_W{1'b0}};
-          pub_snd_una_reg[s]   <= {SEQ_W{1'b0}};
-          pub_snd_lim_reg[s]   <= {SEQ_W{1'b0}};
+          pub_state_reg[s]   <= `MTOE_ST_CLOSED;
+          pub_rcv_nxt_reg[s] <= {SEQ_W{1'b0}};
+          pub_rcv_lim_reg[s] <= {SEQ_W{1'b0}};
+          pub_snd_una_reg[s] <= {SEQ_W{1'b0}};
+          pub_snd_lim_reg[s] <= {SEQ_W{1'b0}};
         end else if (w_valid_reg && (w_session_reg == ID)) begin
-          pub_state_reg[s]     <= w_state_reg;
-          pub_rcv_nxt_reg[s]   <= w_rcv_nxt;
-          pub_rcv_lim_reg[s]   <= w_rcv_nxt + w_rcv_wnd;
-          pub_ts_recent_reg[s] <= w_ts_recent;
-          pub_snd_una_reg[s]   <= w_snd_una;
-          pub_snd_lim_reg[s]   <= w_snd_una + w_snd_wnd;
+          pub_state_reg[s]   <= w_state_reg;
+          pub_rcv_nxt_reg[s] <= w_rcv_nxt;
+          pub_rcv_lim_reg[s] <= w_rcv_nxt + w_rcv_wnd;
+          pub_snd_una_reg[s] <= w_snd_una;
+          pub_snd_lim_reg[s] <= w_snd_una + w_snd_wnd;
         end
       end
 
@@ -1089,7 +1108,6 @@ module mtoe_rx_tcp #(
       assign tcp_state[s*STATE_W+:STATE_W] = pub_state_reg[s];
       assign tcp_rcv_nxt[s*SEQ_W+:SEQ_W]   = pub_rcv_nxt_reg[s];
       assign tcp_rcv_lim[s*SEQ_W+:SEQ_W]   = pub_rcv_lim_reg[s];
-      assign tcp_ts_recent[s*TS_W+:TS_W]   = pub_ts_recent_reg[s];
       assign tcp_snd_una[s*SEQ_W+:SEQ_W]   = pub_snd_una_reg[s];
       assign tcp_snd_lim[s*SEQ_W+:SEQ_W]   = pub_snd_lim_reg[s];
     end

@@ -252,7 +252,9 @@ module mtoe_top #(
   wire [ SESSIONS*`MTOE_STATE_W-1:0] tcp_state;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim;
-  wire [    SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent;
+  wire                               ts_rd_valid;
+  wire [              SESSION_W-1:0] ts_rd_session;
+  wire [             `MTOE_TS_W-1:0] ts_rd_data;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim;
 
@@ -754,7 +756,9 @@ module mtoe_top #(
       .tcp_state        (tcp_state),
       .tcp_rcv_nxt      (tcp_rcv_nxt),
       .tcp_rcv_lim      (tcp_rcv_lim),
-      .tcp_ts_recent    (tcp_ts_recent),
+      .ts_rd_valid      (ts_rd_valid),
+      .ts_rd_session    (ts_rd_session),
+      .ts_rd_data       (ts_rd_data),
       .tcp_snd_una      (tcp_snd_una),
       .tcp_snd_lim      (tcp_snd_lim),
       .est_valid        (est_valid),
@@ -1092,7 +1096,9 @@ module mtoe_top #(
       .tr_syn_ts      (tr_syn_ts),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
-      .tcp_ts_recent  (tcp_ts_recent),
+      .ts_rd_valid    (ts_rd_valid),
+      .ts_rd_session  (ts_rd_session),
+      .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (tcp_snd_una),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)

@@ -87,7 +87,9 @@ module mtoe_tx_frame #(
     // Published state
     input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt,
     input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim,
-    input  wire [ SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent,
+    output wire                            ts_rd_valid,
+    output wire [           SESSION_W-1:0] ts_rd_session,
+    input  wire [          `MTOE_TS_W-1:0] ts_rd_data,
     input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
     input  wire [          `MTOE_TS_W-1:0] ts_now,
     output wire [SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt
@@ -283,7 +285,9 @@ module mtoe_tx_frame #(
       .launch_sum     (l_sum),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
-      .tcp_ts_recent  (tcp_ts_recent),
+      .ts_rd_valid    (ts_rd_valid),
+      .ts_rd_session  (ts_rd_session),
+      .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (tcp_snd_una),
       .snd_nxt        (snd_nxt),
       .launch_ip_id   (launch_ip_id),

@@ -27,19 +27,21 @@ module mtoe_tx_frame_hdr #(
     input wire [ `MTOE_CSUM_W-1:0] launch_sum,
 
     // Published state
-    input wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt,
-    input wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim,
-    input wire [    SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent,
-    input wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
-    input wire [   SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt,
-    input wire [           `MTOE_IPID_W-1:0] launch_ip_id,
-    input wire                               launch_fin_sent,
-    input wire [               SESSIONS-1:0] tr_vlan,
-    input wire [               SESSIONS-1:0] tr_ts,
-    input wire [SESSIONS*`MTOE_WSCALE_W-1:0] tr_shift,
-    input wire [               SESSIONS-1:0] tr_syn_ws,
-    input wire [               SESSIONS-1:0] tr_syn_ts,
-    input wire [             `MTOE_TS_W-1:0] ts_now,
+    input  wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt,
+    input  wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim,
+    output wire                               ts_rd_valid,
+    output wire [              SESSION_W-1:0] ts_rd_session,
+    input  wire [             `MTOE_TS_W-1:0] ts_rd_data,
+    input  wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
+    input  wire [   SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt,
+    input  wire [           `MTOE_IPID_W-1:0] launch_ip_id,
+    input  wire                               launch_fin_sent,
+    input  wire [               SESSIONS-1:0] tr_vlan,
+    input  wire [               SESSIONS-1:0] tr_ts,
+    input  wire [SESSIONS*`MTOE_WSCALE_W-1:0] tr_shift,
+    input  wire [               SESSIONS-1:0] tr_syn_ws,
+    input  wire [               SESSIONS-1:0] tr_syn_ts,
+    input  wire [             `MTOE_TS_W-1:0] ts_now,
 
     // Frame shape, valid from the third cycle after the launch
     output wire       hdr_vlan,
@@ -126,10 +128,13 @@ module mtoe_tx_frame_hdr #(
     end
   end
 
-  // Published state of the session
+  // Published state of the session. TS.Recent comes from the session
+  // engine's regfile, read in the same cycle as the flops below are loaded.
+  assign ts_rd_valid   = stage_reg[0];
+  assign ts_rd_session = p0_session_reg;
+
   reg [`MTOE_SEQ_W-1:0] p1_rcv_nxt_reg;
   reg [`MTOE_SEQ_W-1:0] p1_rcv_lim_reg;
-  reg [`MTOE_TS_W-1:0] p1_ts_recent_reg;
   reg [`MTOE_SEQ_W-1:0] p1_snd_una_reg;
   reg [`MTOE_SEQ_W-1:0] p1_snd_nxt_reg;
   reg [`MTOE_IPID_W-1:0] p1_ip_id_reg;
@@ -143,19 +148,18 @@ module mtoe_tx_frame_hdr #(
 
   always @(posedge clk) begin
     if (stage_reg[0]) begin
-      p1_rcv_nxt_reg   <= tcp_rcv_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_rcv_lim_reg   <= tcp_rcv_lim[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_ts_recent_reg <= tcp_ts_recent[p0_session_reg*`MTOE_TS_W+:`MTOE_TS_W];
-      p1_snd_una_reg   <= tcp_snd_una[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_snd_nxt_reg   <= snd_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_ip_id_reg     <= launch_ip_id;
-      p1_fin_sent_reg  <= launch_fin_sent;
-      p1_vlan_reg      <= tr_vlan[p0_session_reg];
-      p1_ts_reg        <= tr_ts[p0_session_reg];
-      p1_shift_reg     <= tr_shift[p0_session_reg*`MTOE_WSCALE_W+:`MTOE_WSCALE_W];
-      p1_syn_ws_reg    <= tr_syn_ws[p0_session_reg];
-      p1_syn_ts_reg    <= tr_syn_ts[p0_session_reg];
-      p1_ts_now_reg    <= ts_now;
+      p1_rcv_nxt_reg  <= tcp_rcv_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_rcv_lim_reg  <= tcp_rcv_lim[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_snd_una_reg  <= tcp_snd_una[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_snd_nxt_reg  <= snd_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_ip_id_reg    <= launch_ip_id;
+      p1_fin_sent_reg <= launch_fin_sent;
+      p1_vlan_reg     <= tr_vlan[p0_session_reg];
+      p1_ts_reg       <= tr_ts[p0_session_reg];
+      p1_shift_reg    <= tr_shift[p0_session_reg*`MTOE_WSCALE_W+:`MTOE_WSCALE_W];
+      p1_syn_ws_reg   <= tr_syn_ws[p0_session_reg];
+      p1_syn_ts_reg   <= tr_syn_ts[p0_session_reg];
+      p1_ts_now_reg   <= ts_now;
     end
   end
 
@@ -169,7 +173,7 @@ module mtoe_tx_frame_hdr #(
   wire [`MTOE_WND_W-1:0] window = (|window_shifted[`MTOE_SEQ_W-1:`MTOE_WND_W]) ?
       {`MTOE_WND_W{1'b1}} : window_shifted[`MTOE_WND_W-1:0];
   wire [`MTOE_SEQ_W-1:0] ack = has_ack ? p1_rcv_nxt_reg : {`MTOE_SEQ_W{1'b0}};
-  wire [`MTOE_TS_W-1:0] tsecr = has_ack ? p1_ts_recent_reg : {`MTOE_TS_W{1'b0}};
+  wire [`MTOE_TS_W-1:0] tsecr = has_ack ? ts_rd_data : {`MTOE_TS_W{1'b0}};
   reg [`MTOE_SEQ_W-1:0] seq;
 
   always @* begin

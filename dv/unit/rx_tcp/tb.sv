@@ -79,7 +79,9 @@ module tb;
   logic [SESSIONS*4-1:0] tcp_state;
   logic [SESSIONS*32-1:0] tcp_rcv_nxt;
   logic [SESSIONS*32-1:0] tcp_rcv_lim;
-  logic [SESSIONS*32-1:0] tcp_ts_recent;
+  logic ts_rd_valid;
+  logic [SESSION_W-1:0] ts_rd_session;
+  logic [31:0] ts_rd_data;
   logic [SESSIONS*32-1:0] tcp_snd_una;
   logic [SESSIONS*32-1:0] tcp_snd_lim;
   logic est_valid;
@@ -168,7 +170,9 @@ module tb;
       .tcp_state        (tcp_state),
       .tcp_rcv_nxt      (tcp_rcv_nxt),
       .tcp_rcv_lim      (tcp_rcv_lim),
-      .tcp_ts_recent    (tcp_ts_recent),
+      .ts_rd_valid      (ts_rd_valid),
+      .ts_rd_session    (ts_rd_session),
+      .ts_rd_data       (ts_rd_data),
       .tcp_snd_una      (tcp_snd_una),
       .tcp_snd_lim      (tcp_snd_lim),
       .est_valid        (est_valid),
@@ -439,6 +443,26 @@ module tb;
     return tcp_state[s*4+:4];
   endfunction
 
+  // TS.Recent through the engine's read port, one cycle after the read
+  logic [31:0] ts_seen;
+  logic [31:0] ts_final[SESSIONS];
+
+  task automatic read_ts(int s);
+    @(negedge clk);
+    ts_rd_valid   = 1;
+    ts_rd_session = SESSION_W'(s);
+    @(negedge clk);
+    ts_rd_valid = 0;
+    ts_seen     = ts_rd_data;
+  endtask
+
+  task automatic read_all_ts(int sessions);
+    for (int s = 1; s <= sessions; s++) begin
+      read_ts(s);
+      ts_final[s] = ts_seen;
+    end
+  endtask
+
   function automatic logic [31:0] pub(ref logic [SESSIONS*32-1:0] v, input int s);
     return v[s*32+:32];
   endfunction
@@ -594,7 +618,8 @@ module tb;
     check(pub(tcp_snd_una, 1) == ISS + 1, "SND.UNA = ISS + 1");
     check(pub(tcp_snd_lim, 1) == ISS + 1 + 1000, "SYN window is not scaled");
     check(pub(tcp_rcv_lim, 1) == IRS + 1 + RCV_WND, "receive limit");
-    check(pub(tcp_ts_recent, 1) == 100, "TS.Recent from the SYN-ACK");
+    read_ts(1);
+    check(ts_seen == 100, "TS.Recent from the SYN-ACK");
     r = IRS + 1;
     u = ISS + 1;
 
@@ -620,7 +645,8 @@ module tb;
     want_no_ctl();
     want_tcmds({`MTOE_TCMD_DELACK_ARM, `MTOE_TCMD_KEEPALIVE}, {r + 100, 0});
     check(pub(tcp_snd_lim, 1) == u + (1000 << WS_PEER), "window scaled after the handshake");
-    check(pub(tcp_ts_recent, 1) == 101, "TS.Recent follows");
+    read_ts(1);
+    check(ts_seen == 101, "TS.Recent follows");
     r = r + 100;
 
     scene = "second data segment";
@@ -1157,12 +1183,12 @@ module tb;
     logic [31:0] irs;
     logic [31:0] r;
     logic [31:0] u;
-    logic [ 3:0] ops[$];
+    logic [ 3:0] ops [$];
 
     // SYN in SYN-SENT: SYN-RECEIVED, options agreed, SYN-ACK after the rebuild
     scene = "simultaneous open";
-    iss = 32'h0011_1000;
-    irs = 32'h0012_2000;
+    iss   = 32'h0011_1000;
+    irs   = 32'h0012_2000;
     write_prm(19, 6'h08, {10'd0, 1'b1, 1'b1, 4'(WS_OURS), 16'd1460});
     write_prm(19, 6'h09, RCV_WND);
     set_snd_nxt(19, iss);
@@ -1180,7 +1206,8 @@ module tb;
     want_vd(0, irs + 1);
     want_exc({change_record(19, `MTOE_ST_SYN_SENT, `MTOE_ST_SYN_RECEIVED)});
     check(pub(tcp_rcv_nxt, 19) == irs + 1, "RCV.NXT after the SYN");
-    check(pub(tcp_ts_recent, 19) == 32'd500, "TS.Recent from the SYN");
+    read_ts(19);
+    check(ts_seen == 32'd500, "TS.Recent from the SYN");
     check(pub(tcp_snd_lim, 19) == iss + 1200, "window of the SYN, unscaled");
 
     scene = "SYN again in SYN-RECEIVED";
@@ -1211,8 +1238,8 @@ module tb;
     check(o_est == 1 && o_est_ts && o_est_ws, "est pulse with both options");
     want_no_ctl();
     want_no_drop();
-    want_tcmds({`MTOE_TCMD_RTO_STOP, `MTOE_TCMD_RTT_ACK, `MTOE_TCMD_KEEPALIVE}, {
-               iss + 1, iss + 1, 0});
+    want_tcmds({`MTOE_TCMD_RTO_STOP, `MTOE_TCMD_RTT_ACK, `MTOE_TCMD_KEEPALIVE}, {iss + 1, iss + 1, 0
+               });
     check(pub(tcp_snd_una, 19) == iss + 1, "SND.UNA after the handshake");
     check(pub(tcp_snd_lim, 19) == iss + 1 + (2000 << WS_PEER), $sformatf(
           "send limit %h, expected %h", pub(tcp_snd_lim, 19), iss + 1 + (2000 << WS_PEER)));
@@ -1220,8 +1247,8 @@ module tb;
 
     // the peer's own SYN-ACK ends the handshake too, with an unscaled window
     scene = "simultaneous open ended by the SYN-ACK";
-    iss = 32'hFFFF_FFFF;
-    irs = 32'h0014_4000;
+    iss   = 32'hFFFF_FFFF;
+    irs   = 32'h0014_4000;
     write_prm(20, 6'h08, 32'd1460);
     write_prm(20, 6'h09, RCV_WND);
     set_snd_nxt(20, iss);
@@ -1247,8 +1274,8 @@ module tb;
     want_state(20, `MTOE_ST_ESTABLISHED);
 
     scene = "SYN-ACK without our SYN acknowledged";
-    iss = 32'h0015_1000;
-    irs = 32'h0016_2000;
+    iss   = 32'h0015_1000;
+    irs   = 32'h0016_2000;
     write_prm(21, 6'h09, RCV_WND);
     set_snd_nxt(21, iss);
     host(`MTOE_HEV_OPEN, 21, iss);
@@ -1685,9 +1712,7 @@ module tb;
             pub(
                 tcp_rcv_lim, s
             ),
-            pub(
-                tcp_ts_recent, s
-            ),
+            ts_final[s],
             pub(
                 tcp_snd_una, s
             ),
@@ -1731,15 +1756,16 @@ module tb;
     clear_logs();
     forwards = 0;
     run_stream(0);
-    a_ctl = log_ctl;
-    a_rtx = log_rtx;
-    a_buf = log_buf;
+    a_ctl  = log_ctl;
+    a_rtx  = log_rtx;
+    a_buf  = log_buf;
     a_tcmd = log_tcmd;
-    a_exc = log_exc;
-    a_vd = log_vd;
+    a_exc  = log_exc;
+    a_vd   = log_vd;
     a_host = log_host;
-    a_est = log_est;
+    a_est  = log_est;
     a_drop = log_drop;
+    read_all_ts(sessions);
     a_final = final_state(sessions);
     a_forwards = forwards;
 
@@ -1752,6 +1778,7 @@ module tb;
     clear_logs();
     forwards = 0;
     run_stream(1);
+    read_all_ts(sessions);
     b_final = final_state(sessions);
     check(forwards == 0, "spaced run used forwarding");
     check(a_forwards > RANDOM_EVENTS / 10, $sformatf("only %0d forwarded reads", a_forwards));
@@ -1835,6 +1862,8 @@ module tb;
     stop_stream = 0;
     idle_inputs();
     prm_valid = 0;
+    ts_rd_valid = 0;
+    ts_rd_session = 0;
     cfg_chack_limit = 16'd3;
     ts_now = 32'd5000;
     frame_snd_nxt = '0;

@@ -192,6 +192,14 @@ module tb;
   logic [SESSIONS*32-1:0] tcp_rcv_nxt;
   logic [SESSIONS*32-1:0] tcp_rcv_lim;
   logic [SESSIONS*32-1:0] tcp_ts_recent;
+
+  // TS.Recent read port of the session engine, one cycle after the read
+  wire ts_rd_valid;
+  wire [SESSION_W-1:0] ts_rd_session;
+  logic [31:0] ts_rd_data;
+
+  always @(posedge clk) if (ts_rd_valid) ts_rd_data <= tcp_ts_recent[ts_rd_session*32+:32];
+
   logic [SESSIONS*32-1:0] tcp_snd_una;
   logic [SESSIONS*32-1:0] tcp_snd_lim;
   logic [SESSIONS*32-1:0] frame_snd_nxt;
@@ -426,7 +434,9 @@ module tb;
       .tr_syn_ts      (tr_syn_ts),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
-      .tcp_ts_recent  (tcp_ts_recent),
+      .ts_rd_valid    (ts_rd_valid),
+      .ts_rd_session  (ts_rd_session),
+      .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (tcp_snd_una),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)

@@ -66,6 +66,13 @@ module tb;
   reg [SESSIONS*32-1:0] rcv_nxt_flat;
   reg [SESSIONS*32-1:0] rcv_lim_flat;
   reg [SESSIONS*32-1:0] ts_recent_flat;
+
+  // TS.Recent read port of the session engine, one cycle after the read
+  wire ts_rd_valid;
+  wire [SESSION_W-1:0] ts_rd_session;
+  logic [31:0] ts_rd_data;
+
+  always @(posedge clk) if (ts_rd_valid) ts_rd_data <= ts_recent_flat[ts_rd_session*32+:32];
   wire [SESSIONS*32-1:0] snd_una_flat;
   reg [31:0] ts_now;
   reg bld_valid;
@@ -387,7 +394,9 @@ module tb;
       .tr_syn_ts      (tr_syn_ts),
       .tcp_rcv_nxt    (rcv_nxt_flat),
       .tcp_rcv_lim    (rcv_lim_flat),
-      .tcp_ts_recent  (ts_recent_flat),
+      .ts_rd_valid    (ts_rd_valid),
+      .ts_rd_session  (ts_rd_session),
+      .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (snd_una_flat),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)
