@@ -469,25 +469,32 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
   if (last_ip_id_[s] < 0 && f.ip_id != 0) fail("session %d: first IP ID after OPEN is %u", s, f.ip_id);
   last_ip_id_[s] = f.ip_id;
 
-  // SYN
+  // SYN, and the SYN-ACK of a simultaneous open, which answers the peer's options
   if (syn) {
-    if (f.flags & kAck) fail("session %d: engine sent SYN-ACK, only active open exists", s);
-    if (m.state != kSynSent) fail("session %d: SYN in state %s", s, state_name(m.state));
+    bool synack = f.flags & kAck;
+    bool want_ws = synack ? m.ws_on : c.want_wscale;
+    bool want_ts = synack ? m.ts_on : c.want_ts;
+    if (m.state != (synack ? kSynReceived : kSynSent))
+      fail("session %d: %s in state %s", s, synack ? "SYN-ACK" : "SYN", state_name(m.state));
     if (f.seq != m.iss) fail("session %d: SYN SEQ %u, ISN %u", s, f.seq, m.iss);
+    if (synack && f.ack != m.rcv_nxt)
+      fail("session %d: SYN-ACK acknowledges %u, the peer's ISN + 1 is %u", s, f.ack, m.rcv_nxt);
+    if (synack && want_ts && f.options.tsecr != m.ts_recent)
+      fail("session %d: SYN-ACK TSecr %u, the peer's TSval %u", s, f.options.tsecr, m.ts_recent);
     if (!f.options.has_mss || f.options.mss != c.mss)
       fail("session %d: SYN MSS option %s %u, configured %u", s,
            f.options.has_mss ? "" : "missing", f.options.mss, c.mss);
-    if (f.options.has_wscale != c.want_wscale || (c.want_wscale && f.options.wscale != c.wscale))
+    if (f.options.has_wscale != want_ws || (want_ws && f.options.wscale != c.wscale))
       fail("session %d: SYN window scale option wrong", s);
-    if (f.options.has_ts != c.want_ts) fail("session %d: SYN timestamp option wrong", s);
+    if (f.options.has_ts != want_ts) fail("session %d: SYN timestamp option wrong", s);
     Bytes layout;
-    if (c.want_ts) layout.insert(layout.end(), {1, 1, 8, 10});
+    if (want_ts) layout.insert(layout.end(), {1, 1, 8, 10});
     size_t ts_at = layout.size();
-    if (c.want_ts) layout.resize(layout.size() + 8);
+    if (want_ts) layout.resize(layout.size() + 8);
     layout.insert(layout.end(), {2, 4, (uint8_t)(c.mss >> 8), (uint8_t)c.mss});
-    if (c.want_wscale) layout.insert(layout.end(), {1, 3, 3, c.wscale});
+    if (want_ws) layout.insert(layout.end(), {1, 3, 3, c.wscale});
     Bytes got = f.raw_options;
-    if (got.size() == layout.size() && c.want_ts)
+    if (got.size() == layout.size() && want_ts)
       std::copy(layout.begin() + ts_at, layout.begin() + ts_at + 8, got.begin() + ts_at);
     if (got != layout)
       fail("session %d: SYN options %s, expected NOP NOP TS, MSS, NOP WS layout %s", s,
@@ -529,8 +536,19 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
     return;
   }
   if (!(f.flags & kAck)) fail("session %d: frame without ACK: %s", s, flags_text(f.flags).c_str());
-  uint32_t window = std::min<uint32_t>(65535, c.rcv_wnd >> m.rcv_shift);
-  if (f.window != window) fail("session %d: window %u, expected %u", s, f.window, window);
+  // The window is judged against every right edge the model had while RCV.NXT was this ACK
+  bool ack_known = false, window_ok = false;
+  uint32_t window = 0;
+  for (auto& [nxt, lim] : m.edges) {
+    if (nxt != f.ack) continue;
+    ack_known = true;
+    window = std::min<uint32_t>(65535, (lim - nxt) >> m.rcv_shift);
+    if (f.window == window) window_ok = true;
+  }
+  if (!ack_known)
+    fail("session %d: ACK %u was never the model's RCV.NXT (now %u)", s, f.ack, m.rcv_nxt);
+  else if (!window_ok)
+    fail("session %d: window %u at ACK %u, expected %u", s, f.window, f.ack, window);
   if (seq_gt(f.ack, m.rcv_nxt))
     fail("session %d: ACK %u beyond the model's RCV.NXT %u", s, f.ack, m.rcv_nxt);
   if (check_ack_monotonic && ack_seen_[s] && seq_lt(f.ack, last_ack_sent_[s]))
@@ -556,7 +574,16 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
            f.payload.size());
       return;
     }
-    if (match->data != f.payload) fail("session %d: retransmission of SEQ %u differs", s, f.seq);
+    // Every byte against the committed stream at its SEQ, which may wrap past 2^32
+    for (size_t i = 0; i < f.payload.size(); i++) {
+      uint32_t at = f.seq + (uint32_t)i;
+      int committed = m.committed_at(at);
+      if (committed != f.payload[i]) {
+        fail("session %d: retransmitted byte at SEQ %u is 0x%02x, committed %s0x%02x", s, at,
+             f.payload[i], committed < 0 ? "nothing, not " : "", committed & 0xff);
+        break;
+      }
+    }
     for (const Segment& segment : m.segments) {
       if (seq_gt(segment.seq + segment.len, m.snd_una)) {
         if (&segment != match)

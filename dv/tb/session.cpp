@@ -131,6 +131,8 @@ int Bench::command(int s, int opcode, uint64_t timeout) {
   }
 
   host.write(reg::kSession, (uint32_t)s);
+  // The window update can leave before the command reads done, so the model takes it first
+  if (opcode == reg::kCmdWindow && expected == reg::kRefuseNone) model.window(s, host.read(reg::kRcvWnd));
   host.write(reg::kCommand, (uint32_t)opcode);
   uint32_t status = 0;
   uint64_t limit = cycle + timeout;
@@ -169,9 +171,6 @@ int Bench::command(int s, int opcode, uint64_t timeout) {
         model.sessions[s].state = kClosed;
       else
         model.close(s);
-      break;
-    case reg::kCmdWindow:
-      m.cfg.rcv_wnd = host.read(reg::kRcvWnd);
       break;
     case reg::kCmdAbort: {
       bool rst = false;
@@ -243,9 +242,10 @@ void Bench::check_session(int s, const char* where) {
   uint32_t free_pages = host.read(reg::kFreePages);
   if ((int)free_pages != model.free_pages())
     fail("%s: free pages %u, model %d", where, free_pages, model.free_pages());
-  bool ready = ready_all(s);
-  if (ready != model.order_ready(s))
-    fail("%s: session %d order_ready %d, model %d", where, s, ready, model.order_ready(s));
+  for (int t = 0; t < kOrderTypes; t++)
+    if (ready(s, t) != model.order_ready(s, t))
+      fail("%s: session %d order_ready of type %d is %d, model %d", where, s, t, ready(s, t),
+           model.order_ready(s, t));
   check_idle_stream(s, where);
 }
 

@@ -82,10 +82,36 @@ int EngineModel::open(int s) {
   m.recovering = false;
   m.dupacks = 0;
   m.ts_on = false;
+  m.ws_on = false;
   m.snd_shift = 0;
   m.rcv_shift = 0;
   m.segments.clear();
+  m.committed.clear();
+  m.edges.clear();
+  m.rcv_nxt = 0;
+  m.rcv_lim = 0;
   return 0;
+}
+
+int EngineModel::window(int s, uint32_t rcv_wnd) {
+  SessionModel& m = sessions[s];
+  if (m.state == kClosed) return 1;
+  m.cfg.rcv_wnd = rcv_wnd;
+  if (m.state != kSynSent) m.advance_edge();
+  return 0;
+}
+
+// A smaller window waits for RCV.NXT to catch up, so the edge only moves right
+void SessionModel::advance_edge() {
+  uint32_t edge = rcv_nxt + cfg.rcv_wnd;
+  if (seq_gt(edge, rcv_lim)) rcv_lim = edge;
+  if (edges.empty() || edges.back() != std::make_pair(rcv_nxt, rcv_lim)) edges.push_back({rcv_nxt, rcv_lim});
+  while (edges.size() > 64) edges.pop_front();
+}
+
+int SessionModel::committed_at(uint32_t x) const {
+  uint32_t offset = x - (iss + 1);
+  return offset < committed.size() ? committed[offset] : -1;
 }
 
 int EngineModel::close(int s) {
@@ -136,14 +162,21 @@ int EngineModel::longest_message(int s) const {
   return *std::max_element(m.cfg.msg_len, m.cfg.msg_len + 4);
 }
 
-bool EngineModel::order_ready(int s) const {
+// Each message type is judged on its own length
+bool EngineModel::order_ready(int s, int type) const {
   const SessionModel& m = sessions[s];
   if (!m.order_state() || !m.templates_built || m.close_requested) return false;
-  int longest = longest_message(s);
-  int pages = (longest + kPageBytes - 1) / kPageBytes;
+  uint32_t length = m.cfg.msg_len[type];
+  int pages = (int)((length + kPageBytes - 1) / kPageBytes);
   if (m.pages_in_use() + pages > kSessionPageCap) return false;
   if (pages > free_pages()) return false;
-  return seq_le(m.snd_nxt + (uint32_t)longest, m.snd_limit());
+  return seq_le(m.snd_nxt + length, m.snd_limit());
+}
+
+bool EngineModel::order_ready(int s) const {
+  for (int type = 0; type < kOrderTypes; type++)
+    if (!order_ready(s, type)) return false;
+  return true;
 }
 
 void EngineModel::reclaim(SessionModel& m) {
@@ -279,9 +312,12 @@ RxOutcome EngineModel::syn_sent_receive(SessionModel& m, const Frame& f, RxOutco
 
   m.irs = f.seq;
   m.rcv_nxt = f.seq + 1;
+  m.rcv_lim = m.rcv_nxt;
+  m.advance_edge();
   m.ts_on = m.cfg.want_ts && f.options.has_ts;
   if (m.ts_on) m.ts_recent = f.options.tsval;
-  if (m.cfg.want_wscale && f.options.has_wscale) {
+  m.ws_on = m.cfg.want_wscale && f.options.has_wscale;
+  if (m.ws_on) {
     m.snd_shift = std::min<uint8_t>(f.options.wscale, 14);
     m.rcv_shift = m.cfg.wscale;
   } else {
@@ -291,7 +327,9 @@ RxOutcome EngineModel::syn_sent_receive(SessionModel& m, const Frame& f, RxOutco
   m.peer_mss = f.options.has_mss ? f.options.mss : 536;
   out.accepted = true;
   if (!has_ack) {
+    // Simultaneous open: our SYN-ACK answers the peer's options (RFC 9293 section 3.5)
     m.state = kSynReceived;
+    out.owed |= kOweSynAck;
     return out;
   }
 
@@ -316,6 +354,24 @@ RxOutcome EngineModel::synchronized_receive(SessionModel& m, const Frame& f, RxO
   uint32_t data_len = (uint32_t)f.payload.size();
   uint32_t seg_len = data_len + (syn ? 1 : 0) + (fin ? 1 : 0);
   uint32_t wnd = m.rcv_window();
+  uint32_t edge = m.rcv_lim;
+
+  // The peer's SYN-ACK crossing ours in a simultaneous open (RFC 9293 section 3.5, figure 8)
+  if (m.state == kSynReceived && syn && !rst && (f.flags & kAck) && f.seq == m.irs &&
+      f.ack == m.iss + 1) {
+    m.snd_una = f.ack;
+    m.snd_wnd = f.window;
+    m.max_snd_wnd = m.snd_wnd;
+    m.snd_wl1 = f.seq;
+    m.snd_wl2 = f.ack;
+    m.state = kEstablished;
+    m.templates_built = true;
+    if (m.ts_on && f.options.has_ts && seq_ge(f.options.tsval, m.ts_recent))
+      m.ts_recent = f.options.tsval;
+    out.accepted = true;
+    out.established = true;
+    return out;
+  }
 
   // PAWS
   if (m.ts_on && !rst) {
@@ -332,8 +388,11 @@ RxOutcome EngineModel::synchronized_receive(SessionModel& m, const Frame& f, RxO
 
   // Sequence acceptability
   auto in_window = [&](uint32_t x) { return seq_le(m.rcv_nxt, x) && seq_lt(x, m.rcv_nxt + wnd); };
-  bool acceptable = seg_len == 0 ? in_window(f.seq)
-                                 : in_window(f.seq) || in_window(f.seq + seg_len - 1);
+  bool acceptable;
+  if (wnd == 0)
+    acceptable = seg_len == 0 && f.seq == m.rcv_nxt;
+  else
+    acceptable = seg_len == 0 ? in_window(f.seq) : in_window(f.seq) || in_window(f.seq + seg_len - 1);
   if (!acceptable) {
     if (rst) {
       out.reason = kDropRstInvalid;
@@ -371,10 +430,6 @@ RxOutcome EngineModel::synchronized_receive(SessionModel& m, const Frame& f, RxO
     out.reason = kDropAckInvalid;
     return out;
   }
-  if (seq_lt(f.ack, m.snd_una - m.max_snd_wnd)) {
-    out.reason = kDropAckInvalid;
-    return out;
-  }
   if (m.state == kSynReceived) {
     if (!seq_gt(f.ack, m.snd_una)) {
       out.owed |= kOweRst;
@@ -382,9 +437,20 @@ RxOutcome EngineModel::synchronized_receive(SessionModel& m, const Frame& f, RxO
       out.reason = kDropAckInvalid;
       return out;
     }
+    // The first window of the connection after the SYNs, scaled (RFC 7323 section 2.2)
+    m.snd_wnd = (uint32_t)f.window << m.snd_shift;
+    m.max_snd_wnd = m.snd_wnd;
+    m.snd_wl1 = f.seq;
+    m.snd_wl2 = f.ack;
     m.state = kEstablished;
     m.templates_built = true;
     out.established = true;
+  }
+  // An ACK older than SND.UNA - MAX.SND.WND draws a rate-limited ACK (RFC 5961 section 5.2)
+  if (seq_lt(f.ack, m.snd_una - m.max_snd_wnd)) {
+    out.owed |= kOweChallenge;
+    out.reason = kDropAckInvalid;
+    return out;
   }
   out.accepted = true;
 
@@ -450,13 +516,15 @@ RxOutcome EngineModel::synchronized_receive(SessionModel& m, const Frame& f, RxO
       out.good.assign(f.payload.begin() + skip, f.payload.begin() + skip + take);
       m.delivered.insert(m.delivered.end(), out.good.begin(), out.good.end());
       m.rcv_nxt += take;
+      m.advance_edge();
       out.owed |= kOweAck;
     }
   }
 
-  // FIN
-  if (fin && f.seq + data_len == m.rcv_nxt) {
+  // FIN, which must lie inside the window the segment arrived in
+  if (fin && f.seq + data_len == m.rcv_nxt && seq_lt(m.rcv_nxt, edge)) {
     m.rcv_nxt += 1;
+    m.advance_edge();
     out.owed |= kOweAck;
     if (m.state == kEstablished || m.state == kSynReceived)
       m.state = kCloseWait;
@@ -487,13 +555,32 @@ uint64_t EngineModel::launch_delay(int payload_beats) {
   return payload_beats > kFitBeats ? (uint64_t)(payload_beats - kFitBeats) : 0;
 }
 
+// A field for beat 16 or later takes an overlay entry until the order ends, and one that finds
+// all entries taken is ignored like a late strobe
+std::vector<bool> overlay_refused(const OrderRecord& order, uint64_t until_cycle) {
+  std::vector<bool> refused(order.late.size(), false);
+  int entries = 0;
+  for (size_t i = 0; i < order.late.size(); i++) {
+    const OrderRecord::Late& late = order.late[i];
+    if (late.cycle > until_cycle || late.beat < kFlopBeats) continue;
+    if (late.cycle > order.start_cycle + (uint64_t)late.beat) continue;
+    if (entries == kOverlayEntries)
+      refused[i] = true;
+    else
+      entries++;
+  }
+  return refused;
+}
+
 Bytes apply_late_fields(const OrderRecord& order, size_t length, uint64_t until_cycle,
                         int* ignored) {
   Bytes bytes = order.payload;
   bytes.resize(length, 0);
   *ignored = 0;
-  for (const OrderRecord::Late& late : order.late) {
-    if (late.cycle > until_cycle) {
+  std::vector<bool> refused = overlay_refused(order, until_cycle);
+  for (size_t i = 0; i < order.late.size(); i++) {
+    const OrderRecord::Late& late = order.late[i];
+    if (late.cycle > until_cycle || refused[i]) {
       (*ignored)++;
       continue;
     }
@@ -510,7 +597,7 @@ OrderOutcome EngineModel::refused_or_launch(const OrderRecord& order, bool* refu
   OrderOutcome out;
   const SessionModel& m = sessions[order.session];
   out.seq = m.snd_nxt;
-  *refused = !order_ready(order.session);
+  *refused = !order_ready(order.session, order.type);
   if (*refused) {
     out.result = kRefused;
     out.frame_expected = false;
@@ -574,12 +661,15 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
 
   // Every strobe or late field after the deciding one is ignored and reported
   out.payload = apply_late_fields(order, length, (uint64_t)decided, &out.late_exceptions);
-  for (const OrderRecord::Late& late : order.late) {
+  std::vector<bool> refused = overlay_refused(order, (uint64_t)decided);
+  for (size_t i = 0; i < order.late.size(); i++) {
+    const OrderRecord::Late& late = order.late[i];
     bool too_late = (int64_t)late.cycle > decided;
     bool beat_gone = late.beat >= kFlopBeats && (int64_t)late.cycle <= decided &&
                      late.cycle > order.start_cycle + (uint64_t)late.beat;
     if (beat_gone) out.late_exceptions++;
-    if (too_late || beat_gone) out.late_records.push_back({2, late_field_data(late.beat, late.mask)});
+    if (too_late || beat_gone || refused[i])
+      out.late_records.push_back({2, late_field_data(late.beat, late.mask)});
   }
   if (commit_seen && order.commit_cycle > decided) {
     out.late_exceptions++;
@@ -598,6 +688,7 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
     segment.type = order.type;
     segment.data = out.payload;
     m.segments.push_back(segment);
+    m.committed.insert(m.committed.end(), out.payload.begin(), out.payload.end());
     m.snd_nxt += length;
     m.ip_id++;
   }

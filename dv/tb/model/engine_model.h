@@ -18,6 +18,7 @@ constexpr int kSessionPageCap = 64;
 constexpr int kFitBeats = 11;
 constexpr int kFlopBeats = 16;
 constexpr int kOrderTypes = 4;
+constexpr int kOverlayEntries = 11;
 
 enum State {
   kClosed = 0,
@@ -108,7 +109,14 @@ struct Segment {
 };
 
 // Control segments the engine owes after a received segment
-enum Owed { kOweAck = 1, kOweDupAck = 2, kOweChallenge = 4, kOweRst = 8, kOweFastRtx = 16 };
+enum Owed {
+  kOweAck = 1,
+  kOweDupAck = 2,
+  kOweChallenge = 4,
+  kOweRst = 8,
+  kOweFastRtx = 16,
+  kOweSynAck = 32,
+};
 
 struct RxOutcome {
   int reason = kDropNone;
@@ -135,9 +143,12 @@ struct SessionModel {
   uint32_t iss = 0, irs = 0;
   uint32_t snd_una = 0, snd_nxt = 0, snd_wnd = 0, snd_wl1 = 0, snd_wl2 = 0, max_snd_wnd = 0;
   uint32_t rcv_nxt = 0;
+  // Right edge of the receive window, which never moves left
+  uint32_t rcv_lim = 0;
   uint8_t snd_shift = 0;
   uint8_t rcv_shift = 0;
   bool ts_on = false;
+  bool ws_on = false;
   uint32_t ts_recent = 0;
   uint16_t peer_mss = 536;
   bool templates_built = false;
@@ -152,10 +163,17 @@ struct SessionModel {
   uint16_t ip_id = 0;
   std::deque<Segment> segments;
   Bytes delivered;
+  // Every committed byte since OPEN, the first at SEQ ISN + 1
+  Bytes committed;
+  // Right edges seen for each RCV.NXT, newest last, so a frame's window can be judged on its ACK
+  std::deque<std::pair<uint32_t, uint32_t>> edges;
 
   int pages_in_use() const;
   uint32_t snd_limit() const { return snd_una + snd_wnd; }
-  uint32_t rcv_window() const { return cfg.rcv_wnd; }
+  uint32_t rcv_window() const { return rcv_lim - rcv_nxt; }
+  void advance_edge();
+  // Committed byte at SEQ x, or -1 when x was never committed
+  int committed_at(uint32_t x) const;
   bool synchronized() const { return state >= kEstablished || state == kSynReceived; }
   bool order_state() const { return state == kEstablished || state == kCloseWait; }
 };
@@ -214,8 +232,10 @@ class EngineModel {
   int abort(int s, bool* rst_sent, uint32_t* rst_seq);
 
   int free_pages() const;
+  bool order_ready(int s, int type) const;
   bool order_ready(int s) const;
   int longest_message(int s) const;
+  int window(int s, uint32_t rcv_wnd);
 
   RxOutcome receive(const Bytes& frame, bool mac_error);
   int validate(const Bytes& frame, bool mac_error, Frame& parsed) const;
@@ -242,6 +262,7 @@ class EngineModel {
 
 Bytes apply_late_fields(const OrderRecord& order, size_t length, uint64_t until_cycle,
                         int* ignored);
+std::vector<bool> overlay_refused(const OrderRecord& order, uint64_t until_cycle);
 
 // Data word of a LATE_STROBE record for an ignored late field
 inline uint32_t late_field_data(int beat, uint8_t mask) { return (uint32_t)(beat & 0x7f) << 8 | mask; }
