@@ -300,7 +300,10 @@ neither. B's commit finds nothing younger and resets the prediction to
 
 An in-window segment whose SEQ is not RCV.NXT still has its ACK field
 processed. Its data is not delivered, a duplicate ACK is owed, and it is
-counted under OUT_OF_ORDER.
+counted under OUT_OF_ORDER. The engine keeps no out-of-order data, by
+design, so every loss costs the peer a retransmission of everything after
+the hole. The duplicate ACKs let the peer start that retransmission at
+once instead of waiting for its RTO.
 
 If the engine is reset while a segment is open on the strategy stream
 (data beats sent, status not yet), the strategy could join those bytes to

@@ -62,8 +62,6 @@ Features not yet built
   restart the 2 MSL timer.
 * An ACK older than SND.UNA - MAX.SND.WND is dropped without the ACK that
   RFC 5961 section 5.2 asks for.
-* Out-of-order segments are never kept, so every loss costs the peer a
-  retransmission of everything after the hole.
 
 Weaknesses
 ----------
