@@ -1,4 +1,5 @@
 // Self-check of the packet library and the reference model on hand-worked cases
+#include <algorithm>
 #include <cstdio>
 
 #include "../model/engine_model.h"
@@ -294,11 +295,89 @@ static void drop_order() {
   CHECK(parsed.options.has_wscale && parsed.options.wscale == 15 && parsed.options.has_ts);
 }
 
+// Receive window edge, the FIN on it, an old ACK and readiness per type
+static void window_and_ready() {
+  Fixture x;
+  x.establish(1000);
+  SessionModel& m = x.engine.sessions[0];
+  uint32_t start = m.rcv_nxt;
+  CHECK(m.rcv_lim == start + 4096);
+
+  // A shrink keeps the edge until RCV.NXT + RCV.WND passes it
+  CHECK(x.engine.window(0, 1000) == 0);
+  CHECK(m.rcv_lim == start + 4096);
+  x.send(x.data(start, 3000));
+  CHECK(m.rcv_nxt == start + 3000 && m.rcv_lim == start + 4096);
+  x.send(x.data(start + 3000, 500));
+  CHECK(m.rcv_nxt == start + 3500 && m.rcv_lim == start + 4500);
+
+  // Data is trimmed to the edge, and a FIN on the edge is one past the window
+  Frame edge = x.data(m.rcv_nxt, 1000);
+  edge.flags |= kFin;
+  x.send(edge);
+  CHECK(m.rcv_nxt == start + 4500 && m.state == kEstablished);
+  Frame inside = x.data(m.rcv_nxt, 999);
+  inside.flags |= kFin;
+  x.send(inside);
+  CHECK(m.rcv_nxt == start + 5500 && m.state == kCloseWait);
+
+  // An ACK below SND.UNA - MAX.SND.WND owes a challenge ACK, one on the bound nothing
+  Frame old = x.data(m.rcv_nxt, 0);
+  old.ack = m.snd_una - m.max_snd_wnd;
+  RxOutcome on_bound = x.send(old);
+  CHECK(on_bound.reason == kDropNone && on_bound.owed == 0);
+  old.ack -= 1;
+  RxOutcome below = x.send(old);
+  CHECK(below.reason == kDropAckInvalid && (below.owed & kOweChallenge));
+
+  // Each type judged on its own length: 50 bytes of window fit the two 8-byte types only
+  Fixture y;
+  y.establish(1000);
+  SessionModel& n = y.engine.sessions[0];
+  n.snd_wnd = 50;
+  CHECK(!y.engine.order_ready(0, 0) && !y.engine.order_ready(0, 1));
+  CHECK(y.engine.order_ready(0, 2) && y.engine.order_ready(0, 3) && !y.engine.order_ready(0));
+}
+
+// A SYN in SYN-SENT leads to SYN-RECEIVED, the peer's SYN-ACK then establishes
+static void simultaneous_open() {
+  Fixture x;
+  SessionModel& m = x.engine.sessions[0];
+  Frame syn = x.base;
+  syn.flags = kSyn;
+  syn.seq = 9000;
+  syn.window = 2000;
+  syn.options.has_mss = true;
+  syn.options.mss = 1200;
+  syn.options.has_wscale = true;
+  syn.options.wscale = 1;
+  RxOutcome first = x.send(syn);
+  CHECK(m.state == kSynReceived && (first.owed & kOweSynAck) && m.ws_on && !m.ts_on);
+  Frame synack = syn;
+  synack.flags = kSyn | kAck;
+  synack.ack = m.iss + 1;
+  RxOutcome second = x.send(synack);
+  CHECK(second.established && m.state == kEstablished && m.snd_una == m.iss + 1 && m.snd_wnd == 2000);
+}
+
+// The twelfth field for a beat not yet arrived, 16 or later, finds the overlay full
+static void overlay() {
+  OrderRecord o;
+  o.start_cycle = 100;
+  for (int k = 0; k < 12; k++) o.late.push_back({100u + (uint64_t)k, 16 + k % 4, 1, 0});
+  o.late.push_back({112, 4, 1, 0});
+  std::vector<bool> refused = overlay_refused(o, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
+}
+
 int main() {
   checksums();
   drop_order();
   handshake_and_receive();
   orders_and_buffer();
+  window_and_ready();
+  simultaneous_open();
+  overlay();
   printf("%s model_check (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

@@ -60,3 +60,44 @@ inline uint64_t beat5_cycle(const Bench& bench, uint64_t first) {
   for (uint64_t c = first;; c++)
     if (bench.mac_tx.ready_in(c) && ++beats == 6) return c;
 }
+
+inline bool pure_ack(const Frame& f) {
+  return f.payload.empty() && (f.flags & kAck) && !(f.flags & (kSyn | kFin | kRst));
+}
+
+// Engine frames of one session from the log, from index `from` on
+inline std::vector<size_t> frames_of(Bench& bench, int s, size_t from, bool (*keep)(const Frame&)) {
+  std::vector<size_t> found;
+  for (size_t i = from; i < bench.tx_log.size(); i++)
+    if (bench.peer.find(bench.tx_log[i]) == s && keep(bench.tx_log[i])) found.push_back(i);
+  return found;
+}
+
+// Polls the readback until the session shows `state`, returns the cycle
+inline uint64_t wait_state(Bench& bench, int s, int state, uint64_t timeout, const char* what) {
+  uint64_t limit = bench.cycle + timeout;
+  while (bench.cycle < limit) {
+    bench.command(s, reg::kCmdReadback);
+    if ((int)(bench.host.read(reg::kRbState) & 15) == state) return bench.cycle;
+    bench.run(150);
+  }
+  bench.fail("session %d did not reach %s within %llu cycles (%s)", s, model::state_name(state),
+             (unsigned long long)timeout, what);
+  throw TestAbort{what};
+}
+
+// Current TSval, estimated from the newest stamped engine frame
+inline uint32_t ts_now(Bench& bench) {
+  const uint64_t ts_cycles = bench.ts_div * bench.tick_cycles;
+  for (size_t i = bench.tx_log.size(); i-- > 0;)
+    if (bench.tx_log[i].options.has_ts)
+      return bench.tx_log[i].options.tsval + (uint32_t)((bench.cycle - bench.tx_log_cycle[i]) / ts_cycles);
+  return 0;
+}
+
+// Waits until the TSval clock is well inside an aligned block of 1,000 ticks
+inline void align_ts_block(Bench& bench) {
+  const uint64_t ts_cycles = bench.ts_div * bench.tick_cycles;
+  bench.run_until([&] { uint32_t m = ts_now(bench) % 1000; return m >= 20 && m < 600; }, 2000 * ts_cycles,
+                  "TSval phase");
+}

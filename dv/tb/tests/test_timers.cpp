@@ -5,31 +5,6 @@
 
 using namespace model;
 
-static bool pure_ack(const Frame& f) {
-  return f.payload.empty() && (f.flags & kAck) && !(f.flags & (kSyn | kFin | kRst));
-}
-
-// Engine frames of one session from the log, from index `from` on
-static std::vector<size_t> frames_of(Bench& bench, int s, size_t from, bool (*keep)(const Frame&)) {
-  std::vector<size_t> found;
-  for (size_t i = from; i < bench.tx_log.size(); i++)
-    if (bench.peer.find(bench.tx_log[i]) == s && keep(bench.tx_log[i])) found.push_back(i);
-  return found;
-}
-
-// Polls the readback until the session shows `state`, returns the cycle
-static uint64_t wait_state(Bench& bench, int s, int state, uint64_t timeout, const char* what) {
-  uint64_t limit = bench.cycle + timeout;
-  while (bench.cycle < limit) {
-    bench.command(s, reg::kCmdReadback);
-    if ((int)(bench.host.read(reg::kRbState) & 15) == state) return bench.cycle;
-    bench.run(150);
-  }
-  bench.fail("session %d did not reach %s within %llu cycles (%s)", s, state_name(state),
-             (unsigned long long)timeout, what);
-  throw TestAbort{what};
-}
-
 static void timers_misc(Bench& bench) {
   const uint64_t ts_cycles = bench.ts_div * bench.tick_cycles;
   bench.keepalive_ts = 40;
