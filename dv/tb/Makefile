@@ -43,9 +43,15 @@ test: tb model-check
 	$(PYTHON) $(REPO)/dv/scripts/run_tests.py --tb $(BUILD)/mtoe_tb --out $(BUILD)/run \
 	  --list $(REPO)/dv/tests/tests.txt
 
+# Every fuzz seed of the CI list, at full length
+FUZZ_SEEDS := $(shell awk '$$1 == "fuzz" { print $$2 }' $(REPO)/dv/tests/tests.txt)
+
 fuzz-long: tb
-	$(PYTHON) $(REPO)/dv/scripts/run_tests.py --tb $(BUILD)/mtoe_tb --out $(BUILD)/run \
-	  --only fuzz --seed 1 --frames $(FUZZ_FRAMES_LONG) --timeout 0
+	@test -n "$(FUZZ_SEEDS)" || (echo "no fuzz seeds in dv/tests/tests.txt"; exit 1)
+	@status=0; for seed in $(FUZZ_SEEDS); do \
+	  $(PYTHON) $(REPO)/dv/scripts/run_tests.py --tb $(BUILD)/mtoe_tb --out $(BUILD)/run \
+	    --only fuzz --seed $$seed --frames $(FUZZ_FRAMES_LONG) --timeout 0 || status=1; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

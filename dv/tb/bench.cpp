@@ -411,9 +411,17 @@ void Bench::on_tx_frame(const MacTx::TxFrame& raw) {
       std::string error = parse_frame(raw.bytes, f);
       if (error.empty()) {
         if (f.seq != o.predicted.seq) fail("order frame SEQ %u, model %u", f.seq, o.predicted.seq);
-        if (f.payload != o.predicted.payload)
-          fail("order frame payload differs from the committed bytes\n  got   %s\n  model %s",
-               hex_dump(f.payload).c_str(), hex_dump(o.predicted.payload).c_str());
+        if (f.payload != o.predicted.payload) {
+          size_t at = 0;
+          while (at < f.payload.size() && at < o.predicted.payload.size() &&
+                 f.payload[at] == o.predicted.payload[at])
+            at++;
+          fail("order frame payload differs from the committed bytes from byte %zu\n  got   %s\n  model %s", at,
+               hex_dump(Bytes(f.payload.begin() + std::min(at, f.payload.size()), f.payload.end())).c_str(),
+               hex_dump(Bytes(o.predicted.payload.begin() + std::min(at, o.predicted.payload.size()),
+                              o.predicted.payload.end()))
+                   .c_str());
+        }
       }
     }
   }
@@ -569,9 +577,20 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
           return;
         }
     }
+    // A retransmission decided just before an ACK moved SND.UNA can still send the segment that
+    // ACK covered. Its bytes were checked above.
+    uint32_t end = f.seq + (uint32_t)f.payload.size();
+    if (!match && seq_le(end, m.snd_una) && seq_ge(f.seq, old_snd_una_[s]) &&
+        cycle_of_frame <= snd_una_moved_[s] + kStaleRetransmitCycles) {
+      stale_retransmissions++;
+      note("session %d: retransmission of SEQ %u acknowledged %lld cycles before its first beat", s, f.seq,
+           (long long)(cycle_of_frame - snd_una_moved_[s]));
+      return;
+    }
     if (!match) {
-      fail("session %d: data frame SEQ %u len %zu matches no unacknowledged segment", s, f.seq,
-           f.payload.size());
+      fail("session %d: data frame SEQ %u len %zu matches no unacknowledged segment (SND.UNA %u, before the last "
+           "ACK %u, which entered %lld cycles before the first beat)",
+           s, f.seq, f.payload.size(), m.snd_una, old_snd_una_[s], (long long)(cycle_of_frame - snd_una_moved_[s]));
       return;
     }
     // Every byte against the committed stream at its SEQ, which may wrap past 2^32

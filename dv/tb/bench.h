@@ -146,6 +146,9 @@ class Bench {
     bool fast;
   };
   std::vector<Retransmission> retransmissions;
+  // Retransmissions of a segment acknowledged just before their first beat
+  uint64_t stale_retransmissions = 0;
+  static constexpr uint64_t kStaleRetransmitCycles = 1000;
   std::vector<uint32_t> expected_rst[model::kSessions];
 
   // Settings tests change

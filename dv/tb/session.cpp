@@ -239,7 +239,12 @@ void Bench::check_session(int s, const char* where) {
   }
   if ((int)(r.pages & 0xffff) != m.pages_in_use())
     fail("%s: session %d pages in use %u, model %d", where, s, r.pages & 0xffff, m.pages_in_use());
+  // Reclaim has no latency bound, and an ACK may have entered during the readback
   uint32_t free_pages = host.read(reg::kFreePages);
+  for (uint64_t limit = cycle + 2000; (int)free_pages != model.free_pages() && cycle < limit;) {
+    run(20);
+    free_pages = host.read(reg::kFreePages);
+  }
   if ((int)free_pages != model.free_pages())
     fail("%s: free pages %u, model %d", where, free_pages, model.free_pages());
   for (int t = 0; t < kOrderTypes; t++)

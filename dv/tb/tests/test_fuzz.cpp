@@ -80,16 +80,25 @@ class Mutator {
   FILE* from_ = nullptr;
 };
 
-static void reopen(Bench& bench, uint32_t generation) {
-  bench.settle(100);
-  SessionSetup setup = bench.default_setup(0);
+const int kFuzzSessions = 4;
+
+static void reopen(Bench& bench, int s, uint32_t generation) {
+  SessionSetup setup = bench.default_setup(s);
   setup.engine.isn += 0x01000000u * generation;
   setup.peer.isn += 0x02000000u * generation;
-  bench.configure_session(0, setup);
-  bench.command(0, reg::kCmdOpen);
-  bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && bench.ready_all(0); },
-                  20000, "session reopened");
+  bench.configure_session(s, setup);
+  bench.command(s, reg::kCmdOpen);
+  bench.run_until([&] { return bench.model.sessions[s].state == kEstablished && bench.ready_all(s); }, 20000,
+                  "session reopened");
 }
+
+// One frame of a batch: a valid lead-in, or a frame for the mutator
+struct Planned {
+  int session;
+  bool lead;
+  Bytes bytes;
+  int gap;
+};
 
 static void fuzz(Bench& bench) {
   Mutator mutator;
@@ -97,7 +106,7 @@ static void fuzz(Bench& bench) {
     bench.fail("fuzz: cannot start the scapy mutator (MTOE_FUZZ_SCRIPT unset or no python)");
     return;
   }
-  bring_up(bench, {0});
+  bring_up(bench, {0, 1, 2, 3});
   bench.check_peer_stream = false;
   bench.check_ack_monotonic = true;
   for (const char* pattern : {"Previous segment", "ACKed segment that wasn't captured", "Out-Of-Order",
@@ -106,38 +115,85 @@ static void fuzz(Bench& bench) {
     bench.expect_warning(pattern);
   bench.options.max_cycles = bench.cycle + bench.options.frames * 400 + 1000000;
 
-  Peer::Session& peer = bench.peer.session(0);
   std::map<std::string, uint64_t> kinds;
   uint32_t generation = 1;
   uint64_t frames = bench.options.frames;
-  for (uint64_t i = 0; i < frames; i++) {
+  uint64_t back_to_back = 0;
+  uint64_t next_check = 250;
+  for (uint64_t i = 0; i < frames;) {
     // Keep some data outstanding so ACK rules matter
-    if (i % 40 == 7 && bench.strategy.idle()) bench.strategy.queue(make_order(bench, 0, (int)(bench.rng() % 4), 3));
-
-    // Base segment: new data from where the engine is, or a pure ACK
-    peer.snd_nxt = bench.model.sessions[0].rcv_nxt;
-    Bytes payload = (bench.rng() % 4) ? random_bytes(bench, 1 + bench.rng() % 120) : Bytes();
-    Frame base = bench.peer.make_segment(0, payload.empty() ? kAck : (kAck | kPsh), payload);
-    std::string kind;
-    bool bad = false;
-    Bytes mutated;
-    if (!mutator.mutate(i, build_frame(base), kind, bad, mutated)) {
-      bench.fail("fuzz: mutator stopped at frame %llu", (unsigned long long)i);
-      return;
+    if (bench.strategy.idle() && bench.rng() % 10 == 0) {
+      int s = (int)(bench.rng() % kFuzzSessions);
+      if (bench.model.sessions[s].state == kEstablished)
+        bench.strategy.queue(make_order(bench, s, (int)(bench.rng() % 4), 3));
     }
-    kinds[kind]++;
-    char context[96];
-    snprintf(context, sizeof context, "fuzz seed %u frame %llu (%s)", bench.options.seed,
-             (unsigned long long)i, kind.c_str());
-    bench.context = context;
-    // A gap longer than a verdict keeps the model's one-at-a-time view exact
-    bench.mac_rx.send(mutated, bad, 16, kind == "valid" ? 0 : 1);
-    bench.run_until([&] { return bench.mac_rx.idle(); }, 2000, "fuzz frame to enter");
 
-    if (bench.model.sessions[0].state == kClosed) reopen(bench, ++generation);
-    if (i % 250 == 249) {
+    // A batch of up to four frames across the sessions. A session gets at most one mutated frame
+    // per batch and it comes last, because delivery predicts RCV.NXT from the frames before it and
+    // only a valid frame keeps that prediction equal to the model's.
+    std::vector<Planned> batch;
+    uint32_t next_seq[kFuzzSessions];
+    bool done[kFuzzSessions] = {};
+    for (int s = 0; s < kFuzzSessions; s++) next_seq[s] = bench.model.sessions[s].rcv_nxt;
+    int slots = 1 + (int)(bench.rng() % 4);
+    for (int slot = 0; slot < slots && i + batch.size() < frames; slot++) {
+      int s = (int)(bench.rng() % kFuzzSessions);
+      if (done[s] || bench.model.sessions[s].state != kEstablished) continue;
+      done[s] = true;
+      Peer::Session& peer = bench.peer.session(s);
+      int leads = bench.rng() % 3 == 0 ? 1 + (int)(bench.rng() % 2) : 0;
+      for (int k = 0; k < leads; k++) {
+        peer.snd_nxt = next_seq[s];
+        Bytes payload = random_bytes(bench, 1 + bench.rng() % 120);
+        next_seq[s] += (uint32_t)payload.size();
+        batch.push_back({s, true, build_frame(bench.peer.make_segment(s, kAck | kPsh, payload)), 0});
+      }
+      peer.snd_nxt = next_seq[s];
+      Bytes payload = (bench.rng() % 4) ? random_bytes(bench, 1 + bench.rng() % 120) : Bytes();
+      Frame base = bench.peer.make_segment(s, payload.empty() ? kAck : (kAck | kPsh), payload);
+      int gap = leads ? 0 : (bench.rng() % 2 ? 0 : (int)(bench.rng() % 9));
+      batch.push_back({s, false, build_frame(base), gap});
+    }
+    if (batch.empty()) {
+      bench.run(16);
+      for (int s = 0; s < kFuzzSessions; s++)
+        if (bench.model.sessions[s].state == kClosed) reopen(bench, s, ++generation);
+      continue;
+    }
+    // A gap longer than a verdict between batches keeps the model's one-at-a-time view exact
+    batch.front().gap = 16;
+
+    uint64_t first = i;
+    std::string last_kind;
+    for (Planned& planned : batch) {
+      std::string kind = "lead";
+      bool bad = false;
+      Bytes out = planned.bytes;
+      if (!planned.lead && !mutator.mutate(i, planned.bytes, kind, bad, out)) {
+        bench.fail("fuzz: mutator stopped at frame %llu", (unsigned long long)i);
+        return;
+      }
+      kinds[kind]++;
+      back_to_back += planned.gap == 0;
+      last_kind = kind;
+      bench.mac_rx.send(out, bad, planned.gap, (kind == "valid" || kind == "lead") ? 0 : 1);
+      i++;
+    }
+    char context[128];
+    snprintf(context, sizeof context, "fuzz seed %u frames %llu to %llu (last %s)", bench.options.seed,
+             (unsigned long long)first, (unsigned long long)(i - 1), last_kind.c_str());
+    bench.context = context;
+    bench.run_until([&] { return bench.mac_rx.idle(); }, 4000, "fuzz batch to enter");
+
+    for (int s = 0; s < kFuzzSessions; s++)
+      if (bench.model.sessions[s].state == kClosed) {
+        bench.settle(100);
+        reopen(bench, s, ++generation);
+      }
+    if (i >= next_check) {
+      next_check += 250;
       bench.settle(100);
-      bench.check_session(0, context);
+      for (int s = 0; s < kFuzzSessions; s++) bench.check_session(s, context);
       check_drop_counters(bench, context);
       if (bench.errors) break;
     }
@@ -145,9 +201,12 @@ static void fuzz(Bench& bench) {
   bench.context.clear();
   bench.settle(200);
   check_drop_counters(bench, "fuzz end");
-  printf("fuzz: %llu frames, %u connections, kinds:", (unsigned long long)frames, generation);
+  printf("fuzz: %llu frames on %d sessions, %llu back to back, %u connections, kinds:", (unsigned long long)frames,
+         kFuzzSessions, (unsigned long long)back_to_back, generation + kFuzzSessions - 1);
   for (auto& [kind, count] : kinds) printf(" %s=%llu", kind.c_str(), (unsigned long long)count);
   printf("\n");
+  printf("fuzz: %llu retransmissions of a segment acknowledged just before they started\n",
+         (unsigned long long)bench.stale_retransmissions);
   bench.finish();
 }
 
