@@ -10,8 +10,37 @@ a unit testbench), so CI reports it without failing.
 Failing tests
 -------------
 
-None at present. Every unit testbench and every top-level test in
-``dv/tests/tests.txt`` passes.
+Every unit testbench passes. These top-level tests fail against the
+current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
+
+* ``simultaneous_open``: a SYN-ACK from the peer in SYN-RECEIVED
+  (SEQ = IRS, ACK = ISS + 1) is not taken, so the engine stays in
+  SYN-RECEIVED and keeps sending its SYN-ACK. The ACK path passes.
+* ``time_wait_fin``: the FIN sent again in TIME-WAIT is acknowledged, but
+  the 2 MSL timer is not restarted, so the session closes one interval
+  after entering TIME-WAIT.
+* ``old_ack``: an ACK below SND.UNA - MAX.SND.WND is dropped without the
+  ACK that RFC 5961 section 5.2 asks for.
+* ``fin_edge``: a FIN one byte past the receive window is taken when the
+  segment's data ends exactly on the window edge.
+* ``fin_wait_2_data``: data received in FIN-WAIT-2 does not restart the
+  FIN-WAIT-2 timeout, so a half-closed peer that keeps sending for longer
+  than ``TIME_WAIT`` is closed without a RST.
+* ``ready_per_type``: ``order_ready`` still repeats one bit per session,
+  judged on the longest message type, so a short message is refused while
+  it would fit.
+* ``return_cut``: after an ABORT while the session's RTO retransmission
+  is on the wire, an order start on another session two cycles later
+  did not cut that retransmission and waited 264 cycles for it (round 1).
+  The rounds with no delay and four cycles of delay cut it.
+* ``cut_withdrawn``: a control frame granted and withdrawn by an order
+  start before its first beat has used its one cut, so the next order
+  waits for it (an order started 10 cycles after an out-of-order segment,
+  then a second order on the duplicate ACK's fifth beat).
+* ``keepalive_abort``: keepalives into a silent peer go on without end.
+  The specification gives no limit for unanswered keepalives, so the test
+  expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
+  one is written.
 
 Targets not yet met or not measured
 -----------------------------------
@@ -45,7 +74,8 @@ Targets not yet met or not measured
   the session engine come first (``loss_recovery``). A retransmission after
   a partial ACK took 27 cycles at the ports, and no target is set for it.
 * The fuzz target of 200,000 frames runs outside CI
-  (``make -C dv/tb fuzz-long``). CI runs two seeds of 15,000 frames.
+  (``make -C dv/tb fuzz-long``, every fuzz seed of the list). CI runs two
+  seeds of 15,000 frames.
 
 Features not yet built
 ----------------------
@@ -56,12 +86,6 @@ Features not yet built
   mutant table. No cover points are collected.
 * The gate-level check of the synthesized netlist (one top-level test,
   and Icarus from unknown values) is not written.
-* Simultaneous open is minimal: a bare SYN in SYN-SENT moves the session
-  to SYN-RECEIVED and the SYN is sent again, but no SYN-ACK is built.
-* A FIN retransmitted by the peer in TIME-WAIT is acknowledged but does not
-  restart the 2 MSL timer.
-* An ACK older than SND.UNA - MAX.SND.WND is dropped without the ACK that
-  RFC 5961 section 5.2 asks for.
 
 Weaknesses
 ----------
@@ -69,25 +93,16 @@ Weaknesses
 * The fairness hold counts the wait from the last grant of any frame, not
   per request, so several requests waiting behind a continuous stream of
   orders are served one frame per hold.
-* A control frame or retransmission granted in the idle cycle after an
-  order's last beat, and withdrawn by the next order start before its first
-  beat, has used its one cut.
 * A window probe built just before the peer reopens its window is still
   sent, about 50 cycles after the reopening. It is a harmless duplicate
   ACK, but it is not needed.
-* Data received in FIN-WAIT-2 does not restart the FIN-WAIT-2 timeout, so a
-  half-closed peer that keeps sending for longer than ``TIME_WAIT`` is
-  closed without a RST.
-* A FIN that lies one byte past the receive window is accepted when the
-  segment's data ends exactly on the window edge.
-* The reference model keeps a constant receive window, so the rule that a
-  smaller WINDOW never moves the right edge left is checked only by the
-  session engine's unit test and its checker.
 * The template unit keeps the per-session header parameters in about
   7,700 flops rather than in the template RAM's spare words.
 * ``CAPS`` reports the page count as 2 to the power ``PAGE_W``.
 * ``mtoe_tx_frame`` has a ``tcp_snd_lim`` input that only its bound checker
   reads.
-* Not exercised at the top level: the late-field overlay filling up, a
-  challenge ACK drawn by a SYN, keepalives that the peer never answers,
-  and a list return during a retransmission that is then cut.
+* The fuzz test keeps a session's mutated frame last in its batch,
+  because the model does not predict which later segment of the session
+  delivery would start from after a failed one. A failed segment followed
+  back to back by a valid one of the same session is covered only by
+  ``dr6_stale_overlap``.

@@ -89,20 +89,35 @@ Reference model
 * the parser checks in the code order of the drop reasons (TRUNCATED is
   third and is judged from the IPv4 header wherever the ethertype, after an
   optional tag, says IPv4), and the lookup;
-* active open (RFC 9293 section 3.10.7.3), the receive rules of RFC 9293
+* active open (RFC 9293 section 3.10.7.3) and simultaneous open (section
+  3.5), where a SYN in SYN-SENT leads to SYN-RECEIVED and the engine's
+  SYN-ACK answers the peer's options (RFC 7323), and the peer's ACK or its
+  own SYN-ACK (SEQ = IRS, ACK = ISS + 1) then establishes the connection;
+* the receive rules of RFC 9293
   section 3.10.7.4 in the order PAWS (RFC 7323 section 5), sequence
   acceptability, RST and SYN (RFC 5961 sections 3 and 4, challenge ACKs),
-  ACK acceptability (RFC 5961 section 5.2), window update with the peer's
+  ACK acceptability (RFC 5961 section 5.2, where an ACK below SND.UNA -
+  MAX.SND.WND owes a rate-limited ACK), window update with the peer's
   scale, duplicate-ACK counting, text and FIN;
+* the receive window as a right edge, RCV.NXT + RCV.WND, that moves right
+  as data arrives and never moves left. WINDOW sets the new RCV.WND, and a
+  smaller one takes effect only once RCV.NXT + RCV.WND passes the old
+  edge. Data is trimmed to the edge, and a FIN is taken only if it lies
+  inside the window its segment arrived in;
 * loss recovery: fast retransmission on the third duplicate ACK, the
   recovery point, retransmission of the new head on a partial ACK, and the
   RTO retransmission that the testbench sees on the wire;
 * the order rules: REFUSED, LENGTH, the first of commit and abort decides
   (abort wins a tie), ABORTED, DEADLINE, WINDOW, STATE and SENT at the
-  deadline, late fields with the newest byte winning, and every ignored
-  strobe counted as a LATE_STROBE exception;
+  deadline, late fields with the newest byte winning, the 11-entry overlay
+  for beats 16 and up (a field for such a beat that has not arrived takes
+  an entry until the order ends, and one that finds all 11 taken is
+  ignored), and every ignored strobe counted as a LATE_STROBE exception;
 * the retransmission buffer: segments of ceil(len/256) pages per session,
-  the 64-page cap, the 1,024-page pool and reclaim on cumulative ACK.
+  the 64-page cap, the 1,024-page pool and reclaim on cumulative ACK, with
+  every committed byte of the connection kept by its SEQ;
+* readiness for each session and message type, judged on that type's
+  length against the page cap, the free pages and the peer's window.
 
 It predicts the bytes delivered good, the session state, SND.UNA, SND.NXT,
 RCV.NXT and TS.Recent, each order's result and sequence number, the pages
@@ -112,11 +127,17 @@ and a backed-off interval is about twice the first) rather than predicted
 to the cycle, because SRTT depends on when the peer's ACKs are decided.
 
 The model processes a received frame when its last beat enters the
-engine. The engine decides later, so a test that sends two segments of one
-session back to back only asserts the invariants (good bytes are exactly
-the in-order stream) and the state after the traffic settles. The fuzz
-test leaves 16 idle cycles between frames, so the model's one-at-a-time
-view is exact there.
+engine. The engine decides later, and delivery predicts RCV.NXT from the
+segments still in the session engine. That prediction equals the model's
+RCV.NXT as long as every earlier segment of the session still in flight
+is accepted. The fuzz test therefore sends frames in batches across four
+sessions, often back to back, where a session's mutated frame is the last
+of its batch and may follow one or two valid segments of the same session
+with no gap. Batches are 16 idle cycles apart, longer than a verdict, so
+the model's one-at-a-time view stays exact. Other tests that send
+segments of one session back to back only assert the invariants (good
+bytes are exactly the in-order stream) and the state after the traffic
+settles.
 
 Delivery decides at header time from a predicted RCV.NXT, and the
 specification gives no verdict latency. When a stale segment is followed
@@ -131,7 +152,8 @@ peer's retransmission) run against the branch that occurred.
 checksum example, an RFC 1624 incremental update, a handshake, in-order,
 out-of-order and overlapping data, PAWS, RST and SYN challenges, order
 results, page accounting across a sequence wrap, duplicate and partial
-ACKs).
+ACKs, a window shrink, the FIN on the window edge, the old-ACK bound,
+readiness per type, simultaneous open and the full overlay).
 
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -151,6 +173,20 @@ Assumptions where the specification is open
 * An out-of-window RST is counted as RST_INVALID, a segment without ACK in
   a synchronised state as ACK_INVALID, and a segment on a CLOSED session
   with a lookup entry as STATE, with no reply.
+* A retransmission is decided on the SND.UNA of its request, so it may
+  still send a segment that an ACK covered just before its first beat.
+  The testbench accepts that for a segment that was the first
+  unacknowledged one before the latest ACK, when the frame starts at most
+  1,000 cycles after that ACK entered, and compares its bytes as usual.
+* The specification gives no reclaim latency, so the end-of-check
+  comparison of FREE_PAGES with the model polls for up to 2,000 cycles
+  before it fails. An ACK can enter while the readback command runs.
+* A late field for beat 16 or later keeps its overlay entry until the
+  order ends. The 11-entry limit is only tested with every field on its
+  own beat.
+* The specification gives no limit for unanswered keepalives.
+  ``keepalive_abort`` expects the RETRY rule of the RTO, a RST and one
+  RETRY_LIMIT record.
 
 Tests
 -----
@@ -299,10 +335,15 @@ status, so a known failure can stay in the suite.
        ethertype, VLAN, IP version, options, length and fragments, other
        protocols, bad data offset and options, out-of-window SEQ, future
        and old ACK, RST in window and exact, SYN, stale timestamps,
-       overlapping and out-of-order data, missing ACK. The session state,
-       the drop counters and the good bytes are compared with the model
-       every 250 frames and at the end. Every error line names the seed,
-       the frame index and the mutation.
+       overlapping and out-of-order data, missing ACK. Four sessions take
+       batches of one to four frames, about half of them back to back, and
+       a mutated frame often follows valid data of its own session with no
+       gap, so the session engine forwards state between them. The session
+       states, the drop counters and the good bytes are compared with the
+       model every 250 frames and at the end. Every error line names the
+       seed, the frame indices of the batch and the last mutation.
+       ``make -C dv/tb fuzz-long`` runs every fuzz seed of the list with
+       200,000 frames.
    * - ``stress_mix``
      - Random rounds on eight sessions (see below). ``--frames`` sets the
        number of rounds.
@@ -310,17 +351,84 @@ status, so a known failure can stay in the suite.
      - With RETRY at 4, eight rounds of one lost order frame, its RTO
        retransmission and the peer's ACK of all data. The expiries are
        never consecutive, so no RETRY_LIMIT record and no RST may follow.
+   * - ``simultaneous_open``
+     - The peer sends its own SYN in place of a SYN-ACK. The engine must
+       answer from SYN-RECEIVED with a SYN-ACK (SEQ = ISS, ACK = IRS + 1)
+       carrying MSS and only the options both SYNs had, with TSecr equal to
+       the peer's TSval. Session 0 is then established by the peer's ACK,
+       and sessions 1 and 2 by the peer's SYN-ACK. The peer of session 2
+       offers no timestamps. Each carries an order and peer data
+       afterwards.
+   * - ``time_wait_fin``
+     - The peer's FIN is sent again halfway through TIME-WAIT. It must
+       draw an ACK of RCV.NXT, and the session must close one TIME_WAIT
+       interval after it, not after the first FIN.
+   * - ``old_ack``
+     - With MAX.SND.WND at 40,000, an ACK equal to SND.UNA - MAX.SND.WND
+       draws no answer, and an ACK one below it draws exactly one ACK
+       (SEQ = SND.NXT, ACK = RCV.NXT) and counts as ACK_INVALID. Ten such
+       ACKs in one block of 1,000 TSval ticks draw exactly CHACK (4).
+   * - ``fin_edge``
+     - A receive window of 1,000 bytes. On session 0 a segment of 1,000
+       bytes with FIN ends exactly on the edge, so its data is taken and
+       its FIN is not, and the FIN sent again is taken. On session 1 a
+       segment of 999 bytes with FIN is taken whole.
+   * - ``fin_wait_2_data``
+     - The peer sends data every half TIME_WAIT interval for two intervals
+       after the engine reaches FIN-WAIT-2. The session must stay in
+       FIN-WAIT-2 throughout and close one interval after the last data.
+   * - ``ready_per_type``
+     - Types of 700, 600, 24 and 8 bytes. With less than 600 bytes of the
+       peer's window left, and again with 63 pages on the session's list,
+       the two long types must be low in ``order_ready`` and the two short
+       ones high. A long start is REFUSED and a short one SENT.
+   * - ``window_change``
+     - Traffic both ways while WINDOW grows the window from 8,192 to
+       30,000 bytes and shrinks it to 1,000. After the shrink the peer
+       fills the window up to the old edge, which must all be taken, then
+       sends 1,100 bytes, of which 1,000 must be taken. The advertised
+       right edge (ACK plus the scaled window) may move left only by the
+       truncation of the window scale.
+   * - ``overlay_full``
+     - A 240-byte message with 11, 12 and 14 late fields, one per cycle
+       from the start, each for its own beat from 16 on. Fields past the
+       eleventh must be ignored with LATE_STROBE records. Then 11 fields
+       on beats 16 to 21, two on some beats with different bytes, which
+       must all land, and the same on beats 16 to 24 of a 200-byte
+       message, whose last beat is 24. Every frame must carry the model's
+       bytes.
+   * - ``syn_challenge``
+     - A SYN at RCV.NXT and one inside the window must each draw one
+       challenge ACK, count as SYN_CHALLENGE and leave the session
+       ESTABLISHED.
+   * - ``keepalive_abort``
+     - With KEEPALIVE at 40 TSval ticks and RETRY at 3, the peer drops
+       every frame. At least one keepalive must be sent, then a RST and one
+       RETRY_LIMIT record carrying SND.UNA, and the session is CLOSED.
+   * - ``return_cut``
+     - ABORT while the RTO retransmission of a 1,024-byte segment is on the
+       wire, then an order on another session cuts that frame. FREE_PAGES
+       must match the model, and the slot reopens and carries an order.
+   * - ``cut_withdrawn``
+     - An out-of-order segment owes a duplicate ACK, and an order starts 0
+       to 27 cycles after it. When the order met no beat of the duplicate
+       ACK and the duplicate ACK follows the order, it still has its cut,
+       so a second order started on its fifth beat must cut it.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
 IP ID one more per good frame after OPEN, header length and option layout,
 the SYN option order, frame length equal to the IPv4 total length so short
 frames go out unpadded, window, ACK never past RCV.NXT and never going
-back, TSval never going back), every data frame being either the current
-order or a retransmission of the first unacknowledged segment with the
-same bytes, every RST being one the model expects, ports quiet from the
+back, TSval never going back), the window of every frame against the
+model's right edge at the frame's ACK (an ACK that was never the model's
+RCV.NXT fails), the SYN-ACK of a simultaneous open, every data frame being
+either the current order or a retransmission of the first unacknowledged
+segment whose every byte equals the model's committed stream at its SEQ
+(across the wrap of 2^32), every RST being one the model expects, ports quiet from the
 second reset cycle, REFUSED one cycle after its start, the opcode shown in
-``CMD_STATUS``, and at the end the session readback, the order results,
+``CMD_STATUS``, and at the end the session readback, all four
+``order_ready`` bits of every session, the order results,
 the exception counts by code and the record fields. Every LATE_STROBE
 record must match one the model expects, by session, aux and data: the
 order's SEQ for an ignored commit or abort, and the beat index in [14:8]
@@ -524,15 +632,15 @@ frame fuzz. ``BUILD`` sets the build folder. Logs and captures go to
 Status
 ------
 
-Every test in the list passes against the RTL, in about two minutes of
-simulation when ``make test`` runs them one after another. The two
-15,000-frame fuzz runs take most of that. ``make -C dv/tb
-fuzz-long`` runs the 200,000-frame fuzz on seed 1. Coverage points are not
-yet collected.
+The tests marked ``fail`` in the list fail against the current RTL, each
+for the reason given in the known issues, and every other test passes.
+The list runs in about two minutes of simulation when ``make test`` runs
+the tests one after another, and the two 15,000-frame fuzz runs take most
+of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
+fuzz seed of the list. Coverage points are not yet collected.
 
-These are not yet checked at the top level: the 11-field overlay for beats
-16 and up filling, a carry into the high half of a 64-bit counter, a
-SESSION refusal (the register cannot hold a session number above 31),
-challenge ACKs drawn by SYNs, window-probe backoff when the peer answers
-the probes, the keepalive when the peer does not answer, and the
-reclaim and list-return latencies, which the specification does not bound.
+These are not yet checked at the top level: a carry into the high half of
+a 64-bit counter, a SESSION refusal (the register cannot hold a session
+number above 31), window-probe backoff when the peer answers the probes,
+and the reclaim and list-return latencies, which the specification does
+not bound.

@@ -20,14 +20,15 @@ static void simultaneous_open(Bench& bench) {
   bench.reset(8);
   bench.configure_global();
   bench.expect_warning("Previous segment");
+  bench.expect_warning("out-of-order");
   bench.expect_warning("ACKed segment that wasn't captured");
   bench.expect_warning("retransmission");
 
-  // Session 0: the peer answers our SYN-ACK with an ACK. Session 1: with its own SYN-ACK, and
-  // without timestamps, so the engine must drop the option it asked for.
-  for (int s = 0; s < 2; s++) {
+  // Session 0: the peer answers our SYN-ACK with an ACK. Sessions 1 and 2: with its own
+  // SYN-ACK, and on session 2 without timestamps, so the engine must drop the option it asked for.
+  for (int s = 0; s < 3; s++) {
     SessionSetup setup = bench.default_setup(s);
-    if (s == 1) setup.peer.offer_ts = false;
+    if (s == 2) setup.peer.offer_ts = false;
     bench.configure_session(s, setup);
     Peer::Session& p = bench.peer.session(s);
     p.answer_syn = false;
