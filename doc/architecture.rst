@@ -59,10 +59,10 @@ Units
      - What it does
    * - Template and header builder
      - ``mtoe_tx_tmpl``, ``mtoe_tx_frame``
-     - Builds one header template per session and message type from host
-       parameters. Sends every frame, stamps SEQ, ACK, window, IP ID and
-       timestamps, finishes both checksums and realigns payload behind the
-       header. Owns SND.NXT and the IP ID.
+     - Keeps the host's header parameters and builds a SYN and a control
+       template per session. Sends every frame, stamps SEQ, ACK, window,
+       IP ID, IP total length and timestamps, finishes both checksums and
+       realigns payload behind the header. Owns SND.NXT and the IP ID.
    * - Speculative transmit controller
      - ``mtoe_tx_spec``
      - Takes order start, payload, late fields, commit and abort. Stages
@@ -174,14 +174,32 @@ dropped.
 Transmit path
 -------------
 
-``mtoe_tx_tmpl`` keeps six template slots per session: SYN, control and
-four order message types, each up to ten 64-bit words. With each slot it
-keeps the IP header checksum for IP ID zero and the partial TCP checksum
-over the static fields and the pseudo-header, including that message
-type's TCP length. OPEN builds only the SYN slot. The control and order
-slots are built once the SYN-ACK has been accepted and the options are
-settled, and the handshake ACK and ``order_ready`` wait for that build, so
-no frame ever reads a slot that is being written. The transmit header is
+``mtoe_tx_tmpl`` keeps two template slots per session, SYN and control,
+each up to ten 64-bit words, in a RAM of 64 words per session. Eight more
+words of each session hold the host's header parameters, one register per
+word, so a parameter write never needs a read-modify-write. A build reads
+them back in eight free cycles, sums the checksum terms and writes the
+slot. Each slot holds the IP header checksum for IP ID zero and the
+partial TCP checksum over the static fields and the pseudo-header, both
+for a frame without payload. Orders and retransmissions use the control
+slot, and the frame engine stamps the IP total length and adds the payload
+length to both checksums. A change of a message length therefore never
+needs a rebuild. OPEN builds only the SYN slot. The control slot is built
+once the SYN-ACK has been accepted and the options are settled, and the
+handshake ACK and ``order_ready`` wait for that build, so no frame ever
+reads a slot that is being written. In a simultaneous open the SYN slot
+is rebuilt with only the options the peer's SYN carried before the
+SYN-ACK goes out. Only what the frame engine needs for every session at
+once stays in flops: VLAN present, timestamps on, the window shift and the
+SYN options, 8 bits per session.
+
+The frame engine keeps SND.NXT in flops, because the session engine, the
+timers and the speculative controller read it for every session at once.
+The IP ID and FIN-sent bits live in a 32 x 17 regfile, read when a frame
+is launched and written back with the stamped IP ID plus one when a frame
+completes or an order commits. OPEN marks a session fresh in a flop
+instead of writing the regfile, so the one write port stays free for the
+frame that ends in the same cycle. The transmit header is
 54, 58 (VLAN), 66 (timestamps) or 70 bytes (both), payload follows right
 after it, and the checksum beat is beat 6 in all four variants (TCP
 checksum at bytes 50 and 51, or 54 and 55 with VLAN).
@@ -231,12 +249,29 @@ B - 11 cycles late, and its beat 0 reaches an idle link in
 t + 2 + max(0, B - 11). Messages of up to 88 bytes meet the 2-cycle
 start-to-wire figure.
 
-``order_ready`` for a session is high when the session is ESTABLISHED or
-CLOSE-WAIT, its templates are built, and its longest message fits under
-all three limits (64 pages per session, free pages in the pool, and the
-peer's window). A start for a session that is not ready is accepted and
-answered with REFUSED at once, so one closed window never blocks the
-shared order channel.
+``order_ready`` has one bit per session and message type. A type's bit is
+high when the session is ESTABLISHED or CLOSE-WAIT, its templates are
+built, and that type's own message fits under all three limits (64 pages
+per session, free pages in the pool, and the peer's window). A start whose
+bit is low is accepted and answered with REFUSED at once, so one closed
+window never blocks the shared order channel, and a short message can go
+out while a long one of the same session waits.
+
+The controller keeps the four message lengths of every session in flops,
+because all 128 of them are compared every cycle. Each entry holds the
+length minus one, or all ones for a length that cannot be started (zero
+or over 1,024 bytes). With that form the page count minus one is bits 9:8,
+the last beat is bits 9:3 and the last tkeep is a decode of bits 2:0, so
+the start cycle reads one entry and its ready bit (a 128:1 select) and
+needs no add on the way to the launch and to the payload checks. Per
+session we compute the window room (send limit minus SND.NXT) once. Each
+type then needs only an 11-bit compare of the room's low bits with its
+length, because subtracting a length below 2048 can only flip bit 31 of
+the room through a borrow that runs over zeros in bits 30:11. The page
+cap and the pool are clamped to four pages, so their checks are 3-bit
+compares. The index of the longest startable type of each session is
+kept beside the table (updated the cycle after a length write) for
+``wnd_blocked``.
 
 Transmit arbitration
 ~~~~~~~~~~~~~~~~~~~~
@@ -431,7 +466,7 @@ Only active open is supported. OPEN loads the host's ISN, builds the SYN
 slot and sends a SYN with MSS, window scale and timestamp options. A
 SYN-ACK that acknowledges ISN + 1 moves the session to ESTABLISHED,
 records the peer's ISN, MSS, scale and TSval, and starts the build of the
-control and order slots with the options the peer agreed to. CLOSE waits
+control slot with the options the peer agreed to. CLOSE waits
 until no order is in flight, then sends FIN. The engine implements
 FIN-WAIT-1, FIN-WAIT-2, CLOSING, TIME-WAIT, CLOSE-WAIT and LAST-ACK, and
 TIME-WAIT lasts a host-set 2 MSL. ABORT sends the RST described above,
@@ -460,10 +495,15 @@ Memories
      - 1,024 x 31 bits
      - ``fakeram7_2048x39``
      - single
-   * - Templates
-     - 32 sessions x 6 slots x 10 words x 64 bits
+   * - Templates and header parameters
+     - 32 sessions x 64 words x 64 bits (2 slots of 10 words, 8 parameter
+       words)
      - 2 x ``fakeram7_2048x39`` side by side
      - single
+   * - IP ID and FIN sent
+     - 32 x 17 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
    * - Session state
      - 32 x 512 bits
      - 2 x ``fakeram7_64x256`` side by side
@@ -477,7 +517,8 @@ Memories
      - 6 x ``fakeregfile_32x46``
      - 1R1W
 
-Anything of 4,096 bits or less stays in flops. Every RAM sits behind
+Anything of 4,096 bits or less stays in flops, except the IP ID table,
+which is read for one session at a time and takes one regfile macro. Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 
@@ -534,6 +575,12 @@ Start to wire
 If a control frame or a retransmission is in flight, it is cut and the
 order's beat 0 follows in the cycle after the cut beat is accepted.
 
+The start cycle is kept short on purpose. The controller selects one
+length-table entry and its ready bit by session and type, decodes the last
+beat, the last tkeep and the launch-at-once bit from that entry without an
+add, and hands the launch to the frame engine, which registers the
+template read. The session's SND.NXT is selected only into registers.
+
 Late fields and the checksum beat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -548,14 +595,32 @@ in a row:
     t+4     beat 1
     t+6     beat 2
     t+8     beat 3
-    t+10    beat 4        last late field taken
-    t+11                  fold, first cycle
-    t+12    beat 5        fold done, resolution asked, commit applied
+    t+10    beat 4        last late field taken, old and new words reduced
+    t+11                  fold accumulated, end-around add
+    t+12    beat 5        payload sum final, resolution asked, commit applied
     t+13                  beat 6 (checksum) presented
 
 So a late field taken by t+10 has exactly the two cycles its fold needs.
 The 10-cycle figure itself comes from the wire: 8 bytes of preamble and 48
 header bytes go out before the checksum bytes.
+
+The payload sum is a two-stage pipeline, and a payload beat and a fold
+take the same path. In the cycle a beat is staged, its four 16-bit words
+go through two carry-save adders and leave as a sum and a carry word. A
+late field for a summed flop beat does the same with its terms ~m and m'
+(RFC 1624 section 3), eight words through four carry-save levels after the
+16:1 read of the old beat. In the next cycle the running sum and the two
+pairs (five words) pass three more carry-save levels, and one 16-bit add
+with end-around carry closes the loop. Carries out of bit 15 are rotated
+into bit 0 at every level, because 2^16 is 1 modulo 2^16 - 1, so every
+word stays 16 bits wide. The carry-save pair is zero only when every
+operand is zero, so the result is bit for bit the plain one's complement
+sum, including the choice between 0x0000 and 0xFFFF.
+
+Both paths therefore finish two cycles after their input, as before. The
+last payload beat taken in t+10 and a late field taken in t+10 are both in
+the sum in t+12, when beat 5 is accepted in the worst phase. Every row of
+the deadline table in the interface specification holds unchanged.
 
 Receive latency
 ~~~~~~~~~~~~~~~
