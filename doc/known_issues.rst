@@ -26,17 +26,10 @@ current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
 * ``fin_wait_2_data``: data received in FIN-WAIT-2 does not restart the
   FIN-WAIT-2 timeout, so a half-closed peer that keeps sending for longer
   than ``TIME_WAIT`` is closed without a RST.
-* ``ready_per_type``: ``order_ready`` still repeats one bit per session,
-  judged on the longest message type, so a short message is refused while
-  it would fit.
 * ``return_cut``: after an ABORT while the session's RTO retransmission
   is on the wire, an order start on another session two cycles later
   did not cut that retransmission and waited 264 cycles for it (round 1).
   The rounds with no delay and four cycles of delay cut it.
-* ``cut_withdrawn``: a control frame granted and withdrawn by an order
-  start before its first beat has used its one cut, so the next order
-  waits for it (an order started 10 cycles after an out-of-order segment,
-  then a second order on the duplicate ACK's fifth beat).
 * ``keepalive_abort``: keepalives into a silent peer go on without end.
   The specification gives no limit for unanswered keepalives, so the test
   expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
@@ -79,9 +72,12 @@ Targets not yet met or not measured
   from the last beat of the third duplicate ACK, because the parser and
   the session engine come first (``loss_recovery``). A retransmission after
   a partial ACK took 27 cycles at the ports, and no target is set for it.
-* The fuzz target of 200,000 frames runs outside CI
-  (``make -C dv/tb fuzz-long``, every fuzz seed of the list). CI runs two
-  seeds of 15,000 frames.
+* The fuzz target of 200,000 frames is not met. ``make -C dv/tb
+  fuzz-long`` (every fuzz seed of the list, outside CI) stops on both
+  seeds: the engine sends a pure ACK with ACK 0 on a session that a peer
+  RST has just closed (seed 1 at frame 30,161 after an exact RST, seed 2
+  at frame 66,102 after an in-window RST). CI runs two seeds of 15,000
+  frames, which pass.
 
 Features not yet built
 ----------------------

@@ -610,8 +610,9 @@ Measured targets
    * - Fuzzed input
      - 200,000 frames
      - ``make -C dv/tb fuzz-long``
-     - Seed 1, no divergence.
-     - no divergence
+     - Seeds 1 and 2 on four sessions, with back-to-back batches.
+     - stops at frame 30,161 (seed 1) and 66,102 (seed 2), see the known
+       issues
 
 The engine's own loss-recovery budget is 2 cycles from the session
 engine's decision, which the bound checkers measure. The port-level figure
