@@ -434,6 +434,28 @@ FIN-WAIT-1, FIN-WAIT-2, CLOSING, TIME-WAIT, CLOSE-WAIT and LAST-ACK, and
 TIME-WAIT lasts a host-set 2 MSL. ABORT sends the RST described above,
 moves the session to CLOSED and returns its list.
 
+Counters
+--------
+
+The 45 counters live in one 64 x 64 regfile, one counter a word, with the
+two 64-bit frame counters in whole words and the 32-bit counters in the
+low half of theirs. Every count event first lands in a small delta in
+flops beside its counter, so any mix of events in one cycle costs nothing
+more than a few adders. A sweep walks the 64 words, one a cycle, and folds
+every nonzero delta into its word with a read-modify-write. The write
+comes one cycle after the read, so an access that reads a word in the
+cycle it is written takes the written value from a copy instead of the
+regfile, which would still return the old word.
+
+A host read takes the read port for one cycle, and the sweep waits. The
+answer is the word plus the delta, so it counts every event before the
+read and does not wait for the sweep. The host reads at most once in three
+cycles, so the sweep comes back to a counter within 96 cycles, and the
+deltas are sized for that (eight bits for a drop reason, which two sources
+can hit in one cycle, seven for the others). After reset the first sweep
+writes every word, and until it has passed a word, a read takes that word
+as zero.
+
 Memories
 --------
 
@@ -473,8 +495,14 @@ Memories
      - 32 x about 240 bits
      - 6 x ``fakeregfile_32x46``
      - 1R1W
+   * - Counters
+     - 64 x 64 bits
+     - ``fakeregfile_128x64``
+     - 1R1W
 
-Anything of 4,096 bits or less stays in flops. Every RAM sits behind
+Anything else of 4,096 bits or less stays in flops. The counters are
+the exception, because they are only ever touched one word a cycle, and
+the regfile replaces about 1,100 flops and their incrementers. Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 

@@ -1,10 +1,11 @@
-// Statistics counters with a registered read port
+// Statistics counters in a 1R1W regfile with a registered read port
 //
-// Every counter is a flop and counts one-cycle events from the datapath. The
-// 32-bit counters saturate at all ones and the two 64-bit frame counters
-// wrap. A read of the low half of a 64-bit counter copies its high half into
-// a holding register, and a read of the high half returns that copy, so the
-// host sees one consistent 64-bit value.
+// Count events land in small per-counter deltas in flops, and a sweep folds
+// each nonzero delta into the regfile with a read-modify-write, one counter a
+// cycle. A host read takes the read port for one cycle and returns the stored
+// value plus the delta, so it never waits for the sweep. The 32-bit counters
+// saturate, the two 64-bit frame counters wrap, and a read of a low half
+// copies the high half into a holding register for the next read of it.
 `include "mtoe_defs.vh"
 
 module mtoe_stats (
@@ -31,9 +32,29 @@ module mtoe_stats (
   localparam COUNT_W = `MTOE_AXIL_DATA_W;
   localparam WIDE_W = 2 * COUNT_W;
   localparam ADDR_W = `MTOE_AXIL_ADDR_W;
+  localparam INDEX_W = 6;
+  localparam SLOTS = 1 << INDEX_W;
   localparam REASONS = `MTOE_REASONS;
   localparam KINDS = `MTOE_STX_KINDS;
   localparam RESULTS = 1 << `MTOE_RESULT_W;
+
+  // Delta widths. The sweep comes back to a counter within 96 cycles (64
+  // slots, and at most one host read in three cycles), and a drop reason can
+  // take one event from each source in a cycle.
+  localparam DELTA_W = 8;
+  localparam SINGLE_W = 7;
+
+  // Regfile slots. A drop reason is its own slot, and reason 0 from the
+  // parser is a frame that passed, so slot 0 is the receive frame count.
+  localparam SLOT_TX = 24;
+  localparam SLOT_DELIVERED = 25;
+  localparam SLOT_KIND = 32;
+  localparam SLOT_RESULT = 48;
+  localparam [INDEX_W-1:0] INDEX_RX = 0;
+  localparam [INDEX_W-1:0] INDEX_TX = SLOT_TX;
+  localparam [INDEX_W-1:0] INDEX_DELIVERED = SLOT_DELIVERED;
+  localparam [INDEX_W-1:0] INDEX_KIND = SLOT_KIND;
+  localparam [INDEX_W-1:0] INDEX_RESULT = SLOT_RESULT;
 
   // Address groups: the drop block is 128 bytes, kinds 64, results 32
   localparam DROP_SHIFT = 7;
@@ -48,155 +69,238 @@ module mtoe_stats (
   localparam [ADDR_W-1:0] TX_HI = `MTOE_REG_TX_FRAMES_HI;
   localparam [ADDR_W-1:0] DELIVERED = `MTOE_REG_RX_DELIVERED;
 
-  reg [COUNT_W-1:0] drop_count_reg  [1:REASONS-1];
-  reg [COUNT_W-1:0] kind_count_reg  [  0:KINDS-1];
-  reg [COUNT_W-1:0] result_count_reg[0:RESULTS-1];
-  reg [COUNT_W-1:0] delivered_reg;
-  reg [ WIDE_W-1:0] rx_frames_reg;
-  reg [ WIDE_W-1:0] tx_frames_reg;
-  reg [COUNT_W-1:0] rx_hi_hold_reg;
-  reg [COUNT_W-1:0] tx_hi_hold_reg;
-  reg [COUNT_W-1:0] rd_data_reg;
+  // Read sources
+  localparam [1:0] OUT_SUM = 2'd0;
+  localparam [1:0] OUT_RX_HI = 2'd1;
+  localparam [1:0] OUT_TX_HI = 2'd2;
+  localparam [1:0] OUT_NONE = 2'd3;
 
-  // Saturating add of zero, one or two
-  function [COUNT_W-1:0] sat_add;
-    input [COUNT_W-1:0] value;
-    input [1:0] step;
-    reg [COUNT_W:0] sum;
-    begin
-      sum = {1'b0, value} + {{(COUNT_W - 1) {1'b0}}, step};
-      sat_add = sum[COUNT_W] ? {COUNT_W{1'b1}} : sum[COUNT_W-1:0];
+  // Events per slot, zero to two
+  reg [1:0] event_add[0:SLOTS-1];
+  integer i;
+
+  always @* begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      event_add[i] = 2'd0;
     end
-  endfunction
-
-  // Drop reasons from both sources
-  genvar reason;
-  generate
-    for (reason = 1; reason < REASONS; reason = reason + 1) begin : g_drop
-      wire rx_hit = st_rx_valid && (st_rx_reason == reason[`MTOE_REASON_W-1:0]);
-      wire tcp_hit = st_tcp_valid && (st_tcp_reason == reason[`MTOE_REASON_W-1:0]);
-
-      always @(posedge clk) begin
-        if (rst) begin
-          drop_count_reg[reason] <= {COUNT_W{1'b0}};
-        end else if (rx_hit || tcp_hit) begin
-          drop_count_reg[reason] <=
-              sat_add(drop_count_reg[reason], {rx_hit && tcp_hit, rx_hit ^ tcp_hit});
-        end
-      end
+    for (i = 0; i < REASONS; i = i + 1) begin
+      event_add[i] = {1'b0, st_rx_valid && (st_rx_reason == i[`MTOE_REASON_W-1:0])} +
+          {1'b0, st_tcp_valid && (st_tcp_reason == i[`MTOE_REASON_W-1:0]) && (i != 0)};
     end
-  endgenerate
-
-  // Frames sent by kind
-  genvar kind;
-  generate
-    for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
-      always @(posedge clk) begin
-        if (rst) begin
-          kind_count_reg[kind] <= {COUNT_W{1'b0}};
-        end else if (txs_valid && (txs_kind == kind[`MTOE_STX_W-1:0])) begin
-          kind_count_reg[kind] <= sat_add(kind_count_reg[kind], 2'd1);
-        end
-      end
+    for (i = 0; i < KINDS; i = i + 1) begin
+      event_add[SLOT_KIND+i] = {1'b0, txs_valid && (txs_kind == i[`MTOE_STX_W-1:0])};
     end
-  endgenerate
-
-  // Order results
-  genvar code;
-  generate
-    for (code = 0; code < RESULTS; code = code + 1) begin : g_result
-      always @(posedge clk) begin
-        if (rst) begin
-          result_count_reg[code] <= {COUNT_W{1'b0}};
-        end else if (m_result_valid && (m_result_code == code[`MTOE_RESULT_W-1:0])) begin
-          result_count_reg[code] <= sat_add(result_count_reg[code], 2'd1);
-        end
-      end
+    for (i = 0; i < RESULTS; i = i + 1) begin
+      event_add[SLOT_RESULT+i] = {1'b0, m_result_valid && (m_result_code == i[`MTOE_RESULT_W-1:0])};
     end
-  endgenerate
-
-  // Frame totals and delivered segments
-  wire rx_frame = st_rx_valid && (st_rx_reason == `MTOE_DROP_NONE);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rx_frames_reg <= {WIDE_W{1'b0}};
-      tx_frames_reg <= {WIDE_W{1'b0}};
-      delivered_reg <= {COUNT_W{1'b0}};
-    end else begin
-      if (rx_frame) begin
-        rx_frames_reg <= rx_frames_reg + 1'b1;
-      end
-      if (txs_valid) begin
-        tx_frames_reg <= tx_frames_reg + 1'b1;
-      end
-      if (st_deliver_valid) begin
-        delivered_reg <= sat_add(delivered_reg, 2'd1);
-      end
-    end
+    event_add[INDEX_TX]        = {1'b0, txs_valid};
+    event_add[INDEX_DELIVERED] = {1'b0, st_deliver_valid};
   end
 
-  // Read decode
+  // Host read decode
   wire in_drop = (stat_rd_addr[ADDR_W-1:DROP_SHIFT] == DROP_BASE[ADDR_W-1:DROP_SHIFT]);
   wire in_kind = (stat_rd_addr[ADDR_W-1:KIND_SHIFT] == KIND_BASE[ADDR_W-1:KIND_SHIFT]);
   wire in_result = (stat_rd_addr[ADDR_W-1:RESULT_SHIFT] == RESULT_BASE[ADDR_W-1:RESULT_SHIFT]);
-  wire [DROP_SHIFT-3:0] drop_index = stat_rd_addr[DROP_SHIFT-1:2];
-  wire [KIND_SHIFT-3:0] kind_index = stat_rd_addr[KIND_SHIFT-1:2];
-  wire [RESULT_SHIFT-3:0] result_index = stat_rd_addr[RESULT_SHIFT-1:2];
 
-  reg [COUNT_W-1:0] rd_mux;
-  integer i;
+  reg [INDEX_W-1:0] host_index;
+  reg host_slot;
+  reg [1:0] host_out;
 
-  always @(*) begin
-    rd_mux = {COUNT_W{1'b0}};
-    if (in_drop) begin
-      for (i = 1; i < REASONS; i = i + 1) begin
-        if (drop_index == i[DROP_SHIFT-3:0]) begin
-          rd_mux = drop_count_reg[i];
-        end
-      end
+  always @* begin
+    host_index = {INDEX_W{1'b0}};
+    host_slot  = 1'b0;
+    host_out   = OUT_NONE;
+    if (in_drop && (stat_rd_addr[DROP_SHIFT-1:2] < REASONS) &&
+        (stat_rd_addr[DROP_SHIFT-1:2] != 0)) begin
+      host_index = {{(INDEX_W - DROP_SHIFT + 2) {1'b0}}, stat_rd_addr[DROP_SHIFT-1:2]};
+      host_slot  = 1'b1;
     end
-    if (in_kind) begin
-      for (i = 0; i < KINDS; i = i + 1) begin
-        if (kind_index == i[KIND_SHIFT-3:0]) begin
-          rd_mux = kind_count_reg[i];
-        end
-      end
+    if (in_kind && (stat_rd_addr[KIND_SHIFT-1:2] < KINDS)) begin
+      host_index = INDEX_KIND | {{(INDEX_W - KIND_SHIFT + 2) {1'b0}}, stat_rd_addr[KIND_SHIFT-1:2]};
+      host_slot = 1'b1;
     end
     if (in_result) begin
-      for (i = 0; i < RESULTS; i = i + 1) begin
-        if (result_index == i[RESULT_SHIFT-3:0]) begin
-          rd_mux = result_count_reg[i];
-        end
-      end
+      host_index = INDEX_RESULT |
+          {{(INDEX_W - RESULT_SHIFT + 2) {1'b0}}, stat_rd_addr[RESULT_SHIFT-1:2]};
+      host_slot = 1'b1;
     end
     case (stat_rd_addr)
-      RX_LO: rd_mux = rx_frames_reg[COUNT_W-1:0];
-      RX_HI: rd_mux = rx_hi_hold_reg;
-      TX_LO: rd_mux = tx_frames_reg[COUNT_W-1:0];
-      TX_HI: rd_mux = tx_hi_hold_reg;
-      DELIVERED: rd_mux = delivered_reg;
+      RX_LO: begin
+        host_index = INDEX_RX;
+        host_slot  = 1'b1;
+      end
+      TX_LO: begin
+        host_index = INDEX_TX;
+        host_slot  = 1'b1;
+      end
+      DELIVERED: begin
+        host_index = INDEX_DELIVERED;
+        host_slot  = 1'b1;
+      end
+      RX_HI:   host_out = OUT_RX_HI;
+      TX_HI:   host_out = OUT_TX_HI;
       default: ;
+    endcase
+    if (host_slot) begin
+      host_out = OUT_SUM;
+    end
+  end
+
+  // Slot pick: a host read, else the sweep
+  reg [INDEX_W-1:0] sweep_reg;
+  reg init_reg;
+  wire [DELTA_W*SLOTS-1:0] delta_flat;
+  wire [SLOTS-1:0] delta_busy;
+
+  wire host_issue = stat_rd_en && host_slot;
+  wire sweep_issue = !host_issue && (init_reg || delta_busy[sweep_reg]);
+  wire issue = host_issue || sweep_issue;
+  wire [INDEX_W-1:0] issue_index = host_issue ? host_index : sweep_reg;
+  wire [DELTA_W-1:0] issue_amount = delta_flat[issue_index*DELTA_W+:DELTA_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_reg <= {INDEX_W{1'b0}};
+      init_reg  <= 1'b1;
+    end else if (!host_issue) begin
+      sweep_reg <= sweep_reg + 1'b1;
+      if (sweep_reg == SLOTS[INDEX_W-1:0] - 1'b1) begin
+        init_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Per-counter deltas, cleared by the sweep that folds them
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_delta
+      localparam USED = (slot < REASONS) || (slot == SLOT_TX) || (slot == SLOT_DELIVERED) ||
+          ((slot >= SLOT_KIND) && (slot < SLOT_KIND + KINDS)) ||
+          ((slot >= SLOT_RESULT) && (slot < SLOT_RESULT + RESULTS));
+      localparam WIDTH = ((slot > 0) && (slot < REASONS)) ? DELTA_W : SINGLE_W;
+      localparam [INDEX_W-1:0] SLOT_INDEX = slot;
+      if (USED) begin : g_used
+        reg  [WIDTH-1:0] delta_reg;
+        wire             drain = sweep_issue && (sweep_reg == SLOT_INDEX);
+
+        always @(posedge clk) begin
+          if (rst) begin
+            delta_reg <= {WIDTH{1'b0}};
+          end else begin
+            delta_reg <= (drain ? {WIDTH{1'b0}} : delta_reg) +
+                {{(WIDTH - 2) {1'b0}}, event_add[slot]};
+          end
+        end
+
+        assign delta_flat[slot*DELTA_W+:DELTA_W] = {{(DELTA_W - WIDTH) {1'b0}}, delta_reg};
+        assign delta_busy[slot] = (delta_reg != {WIDTH{1'b0}});
+      end else begin : g_unused
+        assign delta_flat[slot*DELTA_W+:DELTA_W] = {DELTA_W{1'b0}};
+        assign delta_busy[slot] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Update stage
+  reg upd_valid_reg;
+  reg upd_write_reg;
+  reg upd_fresh_reg;
+  reg upd_forward_reg;
+  reg [INDEX_W-1:0] upd_index_reg;
+  reg [DELTA_W-1:0] upd_amount_reg;
+  reg [1:0] out_sel_reg;
+  reg [WIDE_W-1:0] last_value_reg;
+  reg [COUNT_W-1:0] rx_hi_hold_reg;
+  reg [COUNT_W-1:0] tx_hi_hold_reg;
+
+  wire [WIDE_W-1:0] ram_rdata;
+  wire upd_we = upd_valid_reg && upd_write_reg;
+  reg [WIDE_W-1:0] upd_value;
+
+  // An entry the first sweep has not reached yet still holds whatever the
+  // regfile powered up with, so it is read as zero.
+  wire issue_fresh = init_reg && (issue_index >= sweep_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      upd_valid_reg <= 1'b0;
+      upd_write_reg <= 1'b0;
+      out_sel_reg   <= OUT_NONE;
+    end else begin
+      upd_valid_reg <= issue;
+      upd_write_reg <= sweep_issue;
+      out_sel_reg   <= stat_rd_en ? host_out : OUT_NONE;
+    end
+    upd_fresh_reg   <= issue_fresh;
+    upd_forward_reg <= upd_we && (upd_index_reg == issue_index);
+    upd_index_reg   <= issue_index;
+    upd_amount_reg  <= issue_amount;
+    last_value_reg  <= upd_value;
+  end
+
+  // The regfile returns the old word when it is read in the cycle it is
+  // written, so that write is taken from the copy instead.
+  wire [WIDE_W-1:0] upd_base = upd_fresh_reg ? {WIDE_W{1'b0}} :
+      upd_forward_reg ? last_value_reg : ram_rdata;
+  wire upd_wide = (upd_index_reg == INDEX_RX) || (upd_index_reg == INDEX_TX);
+  wire [WIDE_W-1:0] wide_sum = upd_base + {{(WIDE_W - DELTA_W) {1'b0}}, upd_amount_reg};
+  wire [COUNT_W:0] narrow_sum = {1'b0, upd_base[COUNT_W-1:0]} +
+      {{(COUNT_W + 1 - DELTA_W) {1'b0}}, upd_amount_reg};
+
+  always @* begin
+    if (upd_wide) begin
+      upd_value = wide_sum;
+    end else if (narrow_sum[COUNT_W]) begin
+      upd_value = {{COUNT_W{1'b0}}, {COUNT_W{1'b1}}};
+    end else begin
+      upd_value = {{COUNT_W{1'b0}}, narrow_sum[COUNT_W-1:0]};
+    end
+  end
+
+  mtoe_ram_1r1w #(
+      .WIDTH (WIDE_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(INDEX_W),
+      .MACRO (`MTOE_MACRO_RF_128X64)
+  ) u_ram (
+      .clk  (clk),
+      .re   (issue),
+      .raddr(issue_index),
+      .rdata(ram_rdata),
+      .we   (upd_we),
+      .waddr(upd_index_reg),
+      .wdata(upd_value)
+  );
+
+  // High-half holds
+  wire host_done = upd_valid_reg && !upd_write_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rx_hi_hold_reg <= {COUNT_W{1'b0}};
+      tx_hi_hold_reg <= {COUNT_W{1'b0}};
+    end else if (host_done) begin
+      if (upd_index_reg == INDEX_RX) begin
+        rx_hi_hold_reg <= upd_value[WIDE_W-1:COUNT_W];
+      end
+      if (upd_index_reg == INDEX_TX) begin
+        tx_hi_hold_reg <= upd_value[WIDE_W-1:COUNT_W];
+      end
+    end
+  end
+
+  // Read data, valid in the cycle after stat_rd_en
+  reg [COUNT_W-1:0] read_word;
+
+  always @* begin
+    case (out_sel_reg)
+      OUT_SUM:   read_word = upd_value[COUNT_W-1:0];
+      OUT_RX_HI: read_word = rx_hi_hold_reg;
+      OUT_TX_HI: read_word = tx_hi_hold_reg;
+      default:   read_word = {COUNT_W{1'b0}};
     endcase
   end
 
-  // Registered read with the high-half holds
-  always @(posedge clk) begin
-    if (rst) begin
-      rd_data_reg <= {COUNT_W{1'b0}};
-      rx_hi_hold_reg <= {COUNT_W{1'b0}};
-      tx_hi_hold_reg <= {COUNT_W{1'b0}};
-    end else if (stat_rd_en) begin
-      rd_data_reg <= rd_mux;
-      if (stat_rd_addr == RX_LO) begin
-        rx_hi_hold_reg <= rx_frames_reg[WIDE_W-1:COUNT_W];
-      end
-      if (stat_rd_addr == TX_LO) begin
-        tx_hi_hold_reg <= tx_frames_reg[WIDE_W-1:COUNT_W];
-      end
-    end
-  end
-
-  assign stat_rd_data = rd_data_reg;
+  assign stat_rd_data = read_word;
 
 endmodule

@@ -86,3 +86,59 @@ module mtoe_regs_chk (
 endmodule
 
 bind mtoe_regs mtoe_regs_chk u_regs_chk (.*);
+
+// Counter deltas of mtoe_stats never overflow before the sweep folds them
+module mtoe_stats_chk (
+    input logic         clk,
+    input logic         rst,
+    input logic         st_rx_valid,
+    input logic [  4:0] st_rx_reason,
+    input logic         st_tcp_valid,
+    input logic [  4:0] st_tcp_reason,
+    input logic         st_deliver_valid,
+    input logic         txs_valid,
+    input logic [  3:0] txs_kind,
+    input logic         m_result_valid,
+    input logic [  2:0] m_result_code,
+    input logic         stat_rd_en,
+    input logic         sweep_issue,
+    input logic [  5:0] sweep_reg,
+    input logic [511:0] delta_flat
+);
+
+  // Events per slot, as the slot map of mtoe_stats places them
+  function automatic int events(input int slot);
+    int count = 0;
+    if (slot < 24) begin
+      if (st_rx_valid && st_rx_reason == 5'(slot)) count++;
+      if (slot != 0 && st_tcp_valid && st_tcp_reason == 5'(slot)) count++;
+    end
+    if (slot == 24 && txs_valid) count++;
+    if (slot == 25 && st_deliver_valid) count++;
+    if (slot >= 32 && slot < 44 && txs_valid && txs_kind == 4'(slot - 32)) count++;
+    if (slot >= 48 && slot < 56 && m_result_valid && m_result_code == 3'(slot - 48)) count++;
+    return count;
+  endfunction
+
+  // Each delta holds exactly the events since its slot was last folded
+  for (genvar slot = 0; slot < 64; slot++) begin : g_slot
+    wire [7:0] delta = delta_flat[slot*8+:8];
+    wire drain = sweep_issue && sweep_reg == 6'(slot);
+    int pending;
+
+    always @(posedge clk) begin
+      if (rst) pending <= 0;
+      else pending <= (drain ? 0 : pending) + events(slot);
+    end
+
+    a_delta_exact :
+    assert property (@(posedge clk) disable iff (rst) int'(delta) == pending);
+  end
+
+  // The delta widths assume at most one host read in three cycles
+  a_read_spacing :
+  assert property (@(posedge clk) disable iff (rst) stat_rd_en |=> !stat_rd_en ##1 !stat_rd_en);
+
+endmodule
+
+bind mtoe_stats mtoe_stats_chk u_stats_chk (.*);

@@ -518,6 +518,56 @@ module tb;
     end
   endtask
 
+  // Counter value as the model held it before a read was taken, and the
+  // high halves a low-half read latches
+  longint live_expect;
+  longint rx_hold_expect;
+  longint tx_hold_expect;
+
+  function automatic longint counter_model(input logic [11:0] addr);
+    if (addr >= 12'h404 && addr <= 12'h45C) return drop_count[addr[6:2]];
+    if (addr >= 12'h4C0 && addr <= 12'h4EC) return kind_count[addr[5:2]];
+    if (addr >= 12'h500 && addr <= 12'h518) return result_count[addr[4:2]];
+    case (addr)
+      12'h480: return rx_frames & 32'hFFFF_FFFF;
+      12'h484: return rx_hold_expect;
+      12'h488: return tx_frames & 32'hFFFF_FFFF;
+      12'h48C: return tx_hold_expect;
+      12'h490: return delivered;
+      default: return -1;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rx_hold_expect <= 0;
+      tx_hold_expect <= 0;
+    end else if (arvalid && arready) begin
+      live_expect <= counter_model(araddr);
+      if (araddr == 12'h480) rx_hold_expect <= rx_frames >> 32;
+      if (araddr == 12'h488) tx_hold_expect <= tx_frames >> 32;
+    end
+  end
+
+  task automatic live_reads(input int count);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [11:0] addr;
+    for (int n = 0; n < count; n++) begin
+      case ($urandom % 6)
+        0: addr = 12'h404 + 12'(4 * ($urandom % 23));
+        1: addr = 12'h4C0 + 12'(4 * ($urandom % 12));
+        2: addr = 12'h500 + 12'(4 * ($urandom % 7));
+        3: addr = ($urandom % 2) ? 12'h480 : 12'h484;
+        4: addr = ($urandom % 2) ? 12'h488 : 12'h48C;
+        default: addr = 12'h490;
+      endcase
+      axi_read(addr, data, resp);
+      check(resp == OKAY && data == live_expect[31:0], $sformatf(
+            "live read of counter %h gave %0d (%b), expected %0d", addr, data, resp, live_expect));
+    end
+  endtask
+
   task automatic expect_counter(input logic [11:0] addr, input longint value, input string what);
     logic [31:0] data;
     logic [ 1:0] resp;
@@ -736,11 +786,17 @@ module tb;
     expect_counter(12'h488, tx_frames, "tx lo");
     expect_counter(12'h48C, tx_frames >> 32, "tx hi");
 
+    // Reads taken while the counters count see every event before the take
+    count_on = 1;
+    live_reads(400);
+    count_on = 0;
+    step(5);
+
     // 64-bit latch: the high half read back is the one seen with the low
-    // half, even after the counter has carried into it
-    force u_stats.rx_frames_reg = 64'h0000_0004_FFFF_FFF0;
-    step();
-    release u_stats.rx_frames_reg;
+    // half, even after the counter has carried into it. The regfile word is
+    // preset once the sweep has folded every pending count.
+    step(200);
+    u_stats.u_ram.g_col[0].g_rf128.u_macro.mem[0] = 64'h0000_0004_FFFF_FFF0;
     rx_frames = 64'h0000_0004_FFFF_FFF0;
     count_on  = 1;
     fork
