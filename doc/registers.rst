@@ -54,7 +54,8 @@ With the reset values a tick is 1 us and a TSval tick is 1 ms.
      - ``CAPS``
      - RO
      - 0x04000020
-     - [15:0] sessions, [31:16] pages of the retransmission buffer.
+     - [15:0] sessions, [31:16] pages of the retransmission buffer, as
+       built (``PAGES``, 1,024 at the product size).
    * - 0x010
      - ``MAC_LO``
      - RW
@@ -258,7 +259,8 @@ the running command ends, its own opcode and result replace it.
        SND.NXT is set to the ISN, the buffer opens the session, and the
        session engine sends the SYN. ``tmpl_ready`` is cleared and is set
        again once the handshake has settled and the control and order
-       templates are built.
+       templates are built. Only then can the session's bits of
+       ``order_ready`` rise (see below).
    * - 4
      - CLOSE
      - No new order is started on the session. Once no order of the
@@ -315,6 +317,15 @@ also sends a CMD_REFUSED exception record.
    * - 6
      - BUSY
      - Another command is running.
+
+Order readiness
+~~~~~~~~~~~~~~~
+
+The strategy sees whether it can start an order on the ``order_ready``
+port, which has one bit per session and message type. Bit s*4 + t belongs
+to session s and type t, so session 5 type 2 is bit 22, and the header
+gives it as ``MTOE_ORDER_READY_BIT(s, t)``. The rules behind each bit are
+given with the strategy interface.
 
 Readback
 ~~~~~~~~

@@ -11,6 +11,7 @@
 module mtoe_regs #(
     parameter SESSIONS  = `MTOE_SESSIONS,
     parameter SESSION_W = 5,
+    parameter PAGES     = `MTOE_PAGES,
     parameter PAGE_W    = 10
 ) (
     input wire clk,
@@ -493,7 +494,7 @@ module mtoe_regs #(
   wire read_counter = is_counter(s_axil_araddr);
   wire read_mapped = read_counter || is_local(s_axil_araddr) || is_param(s_axil_araddr);
   wire [PRM_W-1:0] read_index = s_axil_araddr[PRM_W+1:2];
-  wire [31:0] caps_word = {{(16 - PAGE_W - 1) {1'b0}}, 1'b1, {PAGE_W{1'b0}}, SESSIONS[15:0]};
+  wire [31:0] caps_word = {PAGES[15:0], SESSIONS[15:0]};
   wire [31:0] status_word = {
     {(DATA_W - STATUS_OP_LSB - `MTOE_CMD_W) {1'b0}},
     last_op_reg,

@@ -394,6 +394,7 @@ module mtoe_top #(
   mtoe_regs #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W),
+      .PAGES    (PAGES),
       .PAGE_W   (PAGE_W)
   ) u_regs (
       .clk            (clk),
@@ -886,7 +887,9 @@ module mtoe_top #(
   // Every message type follows the session's readiness for its longest type
   genvar ready_session;
   generate
-    for (ready_session = 0; ready_session < SESSIONS; ready_session = ready_session + 1) begin : g_ready
+    for (
+        ready_session = 0; ready_session < SESSIONS; ready_session = ready_session + 1
+    ) begin : g_ready
       assign order_ready[ready_session*`MTOE_TYPES+:`MTOE_TYPES] = {`MTOE_TYPES{session_ready[ready_session]}};
     end
   endgenerate

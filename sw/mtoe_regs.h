@@ -178,6 +178,10 @@
 #define MTOE_RES_REFUSED   5u
 #define MTOE_RES_LENGTH    6u
 
+/* Strategy port order_ready, one bit per session and message type */
+#define MTOE_MSG_TYPES              4u
+#define MTOE_ORDER_READY_BIT(s, t)  ((unsigned)(s) * MTOE_MSG_TYPES + ((unsigned)(t) & 3u))
+
 /* Exception records */
 #define MTOE_EXC_CODE(r)     ((unsigned)(((r) >> 56) & 0xFFu))
 #define MTOE_EXC_SESSION(r)  ((unsigned)(((r) >> 48) & 0xFFu))

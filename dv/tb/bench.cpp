@@ -328,7 +328,7 @@ void Bench::account_strobes(PendingOrder& o) {
 }
 
 bool Bench::ready(int s, int t) const {
-  int bit = s * model::kOrderTypes + t;
+  int bit = MTOE_ORDER_READY_BIT(s, t);
   return (top->order_ready[bit / 32] >> (bit % 32)) & 1;
 }
 

@@ -5,6 +5,7 @@ module tb;
 
   localparam SESSIONS = 32;
   localparam SESSION_W = 5;
+  localparam PAGES = 1000;
   localparam PAGE_W = 10;
   localparam CNT_W = `MTOE_PAGE_CNT_W;
   localparam int RANDOM_OPS = 3000;
@@ -92,6 +93,7 @@ module tb;
   mtoe_regs #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W),
+      .PAGES    (PAGES),
       .PAGE_W   (PAGE_W)
   ) u_dut (
       .clk            (clk),
@@ -604,7 +606,7 @@ module tb;
 
     // Map
     add(12'h000, RO, 32'hFFFF_FFFF, `MTOE_ID_VALUE);
-    add(12'h004, RO, 32'hFFFF_FFFF, {16'd1024, 16'd32});
+    add(12'h004, RO, 32'hFFFF_FFFF, {16'(PAGES), 16'd32});
     add(12'h010, RW, 32'hFFFF_FFFF, 0);
     add(12'h014, RW, 32'h0000_FFFF, 0);
     add(12'h018, RW, 32'h0001_0FFF, 0);
