@@ -367,8 +367,14 @@ page descriptors are split by field into two single-port macros written
 in the same cycle: the link macro holds each page's next pointer and the
 record macro holds, for a segment's first page, the segment's length,
 payload sum, message type and page count. Segments of one session are
-contiguous in sequence space, so only the head segment's SEQ is kept, in
-flops beside the head and tail pointers. The free list is threaded
+contiguous in sequence space, so only the head segment's SEQ is kept. It
+shares a word of a small 1R1W regfile with the head pointer, and the
+sequencer reads that word one cycle before the operation that needs it.
+Both are always written together, by an append to an empty list or by a
+splice, so the regfile never needs a read-modify-write. The tail pointers
+and the page counts stay in flops, because a commit links at the tail in
+one cycle and the readiness check reads the page count of every session
+at once. The free list is threaded
 through the same next pointers, so every page is on exactly one list:
 the free list, one session's list, or the chain reserved for the order in
 flight. After reset the free list is empty and a high-water counter hands
@@ -495,14 +501,18 @@ Memories
      - 32 x about 240 bits
      - 6 x ``fakeregfile_32x46``
      - 1R1W
+   * - List heads and head SEQs
+     - 32 x 42 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
    * - Counters
      - 64 x 64 bits
      - ``fakeregfile_128x64``
      - 1R1W
 
-Anything else of 4,096 bits or less stays in flops. The counters are
-the exception, because they are only ever touched one word a cycle, and
-the regfile replaces about 1,100 flops and their incrementers. Every RAM sits behind
+Anything else of 4,096 bits or less stays in flops. The list heads and
+the counters are the exceptions, because they are only ever touched one
+word a cycle. Their two regfiles replace about 1,300 and 1,100 flops. Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 

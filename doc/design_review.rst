@@ -51,8 +51,10 @@ fail, and does.
        needed three accesses to one descriptor port.
      - high
      - Descriptors split into a link macro and a record macro written
-       together. Head, tail and head SEQ in flops. Appends and splices of
-       one session are serialised.
+       together. Appends and splices of one session are serialised. Head,
+       tail and head SEQ were in flops. Head and head SEQ have since moved
+       to a regfile that only the same sequencer reads and writes, which
+       keeps the serialisation. That change has not been reviewed.
      - ``dv/unit/rtx_buf`` (commit against reclaim at every offset from -8
        to +8 cycles), model run ``pipeline_dr3``. The formal proof of single
        ownership is not written yet.

@@ -8,7 +8,9 @@
 // captured into a one-entry slot in the cycle after cmt_valid and linked as
 // soon as the running operation ends, which is within a few cycles. A commit
 // belongs to the connection that was open when it arrived, so if that
-// connection has closed by then its pages go back to the free list.
+// connection has closed by then its pages go back to the free list. Each
+// session's head page and head SEQ sit in a small regfile that the sequencer
+// reads one cycle ahead of the operation that needs them.
 `include "mtoe_defs.vh"
 
 module mtoe_rtx_buf_list #(
@@ -81,15 +83,20 @@ module mtoe_rtx_buf_list #(
   localparam REC_COUNT_LSB = REC_TYPE_LSB + TYPE_W;
   localparam REC_W = REC_COUNT_LSB + REC_COUNT_W;
 
+  // Session record: head page and head SEQ
+  localparam SREC_W = PAGE_W + SEQ_W;
+
   // Sequencer states
-  localparam SQ_W = 3;
-  localparam SQ_IDLE = 3'd0;
-  localparam SQ_POP = 3'd1;
-  localparam SQ_CHECK = 3'd2;
-  localparam SQ_DECIDE = 3'd3;
-  localparam SQ_WALK_READ = 3'd4;
-  localparam SQ_WALK_DATA = 3'd5;
-  localparam SQ_SPLICE = 3'd6;
+  localparam SQ_W = 4;
+  localparam SQ_IDLE = 4'd0;
+  localparam SQ_POP = 4'd1;
+  localparam SQ_CHECK = 4'd2;
+  localparam SQ_DECIDE = 4'd3;
+  localparam SQ_WALK_READ = 4'd4;
+  localparam SQ_WALK_DATA = 4'd5;
+  localparam SQ_SPLICE = 4'd6;
+  localparam SQ_FETCH = 4'd7;
+  localparam SQ_CLOSE = 4'd8;
 
   // Retransmission request states
   localparam RR_W = 2;
@@ -101,9 +108,7 @@ module mtoe_rtx_buf_list #(
   localparam [SEG_W-1:0] SEG_FULL = SEG_PAGES;
 
   // Per-session lists
-  reg [PAGE_W-1:0] head_reg[0:SESSIONS-1];
   reg [PAGE_W-1:0] tail_reg[0:SESSIONS-1];
-  reg [SEQ_W-1:0] head_seq_reg[0:SESSIONS-1];
   reg [CNT_W-1:0] used_reg[0:SESSIONS-1];
   reg [SESSIONS-1:0] open_reg;
   reg [SESSIONS-1:0] open_next;
@@ -167,6 +172,8 @@ module mtoe_rtx_buf_list #(
   reg [SESSION_W-1:0] sq_session_reg;
   reg [PAGE_W-1:0] sq_page_reg[0:SEG_PAGES];
   reg [SEG_W-1:0] sq_index_reg;
+  reg [SEQ_W-1:0] sq_una_reg;
+  reg [SEQ_W-1:0] sq_seq_reg;
   reg [SEQ_W-1:0] sq_dist_reg;
   reg [REC_W-1:0] sq_rec_reg;
   reg sq_beyond_reg;
@@ -200,6 +207,10 @@ module mtoe_rtx_buf_list #(
   reg [PAGE_W-1:0] rec_addr;
   reg [REC_W-1:0] rec_wdata;
   wire [REC_W-1:0] rec_rdata;
+  reg srec_re;
+  wire [SREC_W-1:0] srec_rdata;
+  wire [PAGE_W-1:0] srec_head = srec_rdata[SEQ_W+:PAGE_W];
+  wire [SEQ_W-1:0] srec_seq = srec_rdata[SEQ_W-1:0];
 
   // Session field writes, one session per cycle
   reg [SESSION_W-1:0] sess_index;
@@ -207,7 +218,6 @@ module mtoe_rtx_buf_list #(
   reg [PAGE_W-1:0] head_wdata;
   reg tail_we;
   reg [PAGE_W-1:0] tail_wdata;
-  reg seq_we;
   reg [SEQ_W-1:0] seq_wdata;
   reg used_we;
   reg [CNT_W-1:0] used_wdata;
@@ -322,13 +332,13 @@ module mtoe_rtx_buf_list #(
     rec_we         = 1'b0;
     rec_addr       = commit_first_reg;
     rec_wdata      = commit_rec_reg;
+    srec_re        = 1'b0;
 
     sess_index     = sq_s;
     head_we        = 1'b0;
     head_wdata     = sq_page_reg[0];
     tail_we        = 1'b0;
     tail_wdata     = commit_last_reg;
-    seq_we         = 1'b0;
     seq_wdata      = commit_seq_reg;
     used_we        = 1'b0;
     used_wdata     = used_reg[sq_s];
@@ -358,25 +368,8 @@ module mtoe_rtx_buf_list #(
           free_len_next     = free_len_reg + {{(FREE_W - CNT_W) {1'b0}}, detach_count_reg};
           detach_valid_next = 1'b0;
         end else if (pick_close) begin
-          ev_close                      = 1'b1;
-          sess_index                    = idle_target;
-          close_pend_next[sess_index]   = 1'b0;
-          reclaim_pend_next[sess_index] = 1'b0;
-          used_we                       = 1'b1;
-          used_wdata                    = {CNT_W{1'b0}};
-          if (used_reg[sess_index] != {CNT_W{1'b0}}) begin
-            if (pin_block[sess_index]) begin
-              ev_detach         = 1'b1;
-              detach_valid_next = 1'b1;
-            end else begin
-              link_en        = 1'b1;
-              link_we        = 1'b1;
-              link_addr      = tail_reg[sess_index];
-              link_wdata     = free_head_reg;
-              free_head_next = head_reg[sess_index];
-              free_len_next  = free_len_reg + {{(FREE_W - CNT_W) {1'b0}}, used_reg[sess_index]};
-            end
-          end
+          srec_re       = 1'b1;
+          sq_state_next = SQ_CLOSE;
         end else if (pick_commit) begin
           commit_valid_next = 1'b0;
           sess_index        = commit_s;
@@ -391,7 +384,6 @@ module mtoe_rtx_buf_list #(
             if (used_reg[commit_s] == {CNT_W{1'b0}}) begin
               head_we    = 1'b1;
               head_wdata = commit_first_reg;
-              seq_we     = 1'b1;
             end else begin
               link_en    = 1'b1;
               link_we    = 1'b1;
@@ -413,11 +405,8 @@ module mtoe_rtx_buf_list #(
             ev_lookup     = 1'b1;
             rr_state_next = RR_IDLE;
           end else begin
-            rec_en        = 1'b1;
-            rec_addr      = head_reg[rr_s];
-            link_en       = 1'b1;
-            link_addr     = head_reg[rr_s];
-            sq_state_next = SQ_CHECK;
+            srec_re       = 1'b1;
+            sq_state_next = SQ_FETCH;
           end
         end else if (pick_refill) begin
           if (free_len_reg != {FREE_W{1'b0}}) begin
@@ -434,11 +423,8 @@ module mtoe_rtx_buf_list #(
           sess_index                    = reclaim_target;
           reclaim_pend_next[sess_index] = 1'b0;
           if (used_reg[sess_index] != {CNT_W{1'b0}}) begin
-            rec_en        = 1'b1;
-            rec_addr      = head_reg[sess_index];
-            link_en       = 1'b1;
-            link_addr     = head_reg[sess_index];
-            sq_state_next = SQ_CHECK;
+            srec_re       = 1'b1;
+            sq_state_next = SQ_FETCH;
           end
         end
       end
@@ -453,6 +439,37 @@ module mtoe_rtx_buf_list #(
           free_len_next  = free_len_reg - 1'b1;
           sq_state_next  = SQ_IDLE;
         end
+      end
+
+      SQ_FETCH: begin
+        rec_en        = 1'b1;
+        rec_addr      = srec_head;
+        link_en       = 1'b1;
+        link_addr     = srec_head;
+        sq_state_next = SQ_CHECK;
+      end
+
+      SQ_CLOSE: begin
+        // whole list back to the free list, or held while its head is pinned
+        ev_close                = 1'b1;
+        close_pend_next[sq_s]   = 1'b0;
+        reclaim_pend_next[sq_s] = 1'b0;
+        used_we                 = 1'b1;
+        used_wdata              = {CNT_W{1'b0}};
+        if (used_reg[sq_s] != {CNT_W{1'b0}}) begin
+          if (pin_block[sq_s]) begin
+            ev_detach         = 1'b1;
+            detach_valid_next = 1'b1;
+          end else begin
+            link_en        = 1'b1;
+            link_we        = 1'b1;
+            link_addr      = tail_reg[sq_s];
+            link_wdata     = free_head_reg;
+            free_head_next = srec_head;
+            free_len_next  = free_len_reg + {{(FREE_W - CNT_W) {1'b0}}, used_reg[sq_s]};
+          end
+        end
+        sq_state_next = SQ_IDLE;
       end
 
       SQ_CHECK: begin
@@ -502,8 +519,7 @@ module mtoe_rtx_buf_list #(
         free_len_next           = free_len_reg + {{(FREE_W - SEG_W) {1'b0}}, sq_count};
         head_we                 = 1'b1;
         head_wdata              = sq_page_reg[sq_count];
-        seq_we                  = 1'b1;
-        seq_wdata               = head_seq_reg[sq_s] + {{(SEQ_W - LEN_W) {1'b0}}, sq_len};
+        seq_wdata               = sq_seq_reg + {{(SEQ_W - LEN_W) {1'b0}}, sq_len};
         used_we                 = 1'b1;
         used_wdata              = used_reg[sq_s] - {{(CNT_W - SEG_W) {1'b0}}, sq_count};
         reclaim_pend_next[sq_s] = 1'b1;
@@ -626,14 +642,8 @@ module mtoe_rtx_buf_list #(
     for (i = 0; i < SEG_PAGES; i = i + 1) begin
       rsv_page_reg[i] <= rsv_page_next[i];
     end
-    if (head_we) begin
-      head_reg[sess_index] <= head_wdata;
-    end
     if (tail_we) begin
       tail_reg[sess_index] <= tail_wdata;
-    end
-    if (seq_we) begin
-      head_seq_reg[sess_index] <= seq_wdata;
     end
 
     // commit slot contents
@@ -654,7 +664,7 @@ module mtoe_rtx_buf_list #(
 
     // closed list
     if (ev_detach) begin
-      detach_head_reg  <= head_reg[sess_index];
+      detach_head_reg  <= srec_head;
       detach_tail_reg  <= tail_reg[sess_index];
       detach_count_reg <= used_reg[sess_index];
     end
@@ -669,9 +679,13 @@ module mtoe_rtx_buf_list #(
     if (sq_state_reg == SQ_IDLE) begin
       sq_lookup_reg  <= pick_lookup;
       sq_session_reg <= idle_target;
-      sq_page_reg[0] <= head_reg[idle_target];
+      sq_una_reg     <= idle_una;
       sq_index_reg   <= 3'd1;
-      sq_dist_reg    <= idle_una - head_seq_reg[idle_target];
+    end
+    if (sq_state_reg == SQ_FETCH) begin
+      sq_page_reg[0] <= srec_head;
+      sq_seq_reg     <= srec_seq;
+      sq_dist_reg    <= sq_una_reg - srec_seq;
     end
     if (sq_state_reg == SQ_CHECK) begin
       sq_rec_reg     <= rec_rdata;
@@ -686,7 +700,7 @@ module mtoe_rtx_buf_list #(
     // lookup answer
     if (ev_lookup) begin
       desc_found_reg <= pin_valid_next && !pin_valid_reg;
-      desc_seq_reg   <= head_seq_reg[rr_s];
+      desc_seq_reg   <= sq_seq_reg;
       desc_rec_reg   <= sq_rec_reg[REC_COUNT_LSB-1:0];
     end
     if (lookup_found) begin
@@ -750,6 +764,24 @@ module mtoe_rtx_buf_list #(
     reclaim_pick_reg <= reclaim_choice;
     close_pick_reg   <= close_first;
   end
+
+  // Session records. Head and head SEQ are always written together, and a
+  // write never meets a read of the same session because both come from the
+  // one sequencer in different operations.
+  mtoe_ram_1r1w #(
+      .WIDTH (SREC_W),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_session_ram (
+      .clk  (clk),
+      .re   (srec_re),
+      .raddr(idle_target),
+      .rdata(srec_rdata),
+      .we   (head_we),
+      .waddr(sess_index),
+      .wdata({head_wdata, seq_wdata})
+  );
 
   // Link and record macros
   mtoe_ram_sp #(

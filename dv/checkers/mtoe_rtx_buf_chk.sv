@@ -59,7 +59,9 @@ module mtoe_rtx_buf_chk #(
     input wire [                    PAGE_W-1:0] tail_wdata,
     input wire                                  detach_valid,
     input wire                                  rd_start,
-    input wire [`MTOE_SEG_PAGES_MAX*PAGE_W-1:0] rd_pages
+    input wire [`MTOE_SEG_PAGES_MAX*PAGE_W-1:0] rd_pages,
+    input wire                                  srec_re,
+    input wire [                 SESSION_W-1:0] srec_raddr
 );
 
   localparam CNT_W = `MTOE_PAGE_CNT_W;
@@ -371,6 +373,12 @@ module mtoe_rtx_buf_chk #(
   end
   a_bw_open :
   assert property (@(posedge clk) disable iff (rst) bw_valid |-> bw_open && !cmt_valid);
+
+  // The session record regfile would return the old word to a read that
+  // meets a write of the same session
+  a_srec_no_collision :
+  assert property (@(posedge clk) disable iff (rst)
+    !(srec_re && head_we && srec_raddr == sess_index));
 endmodule
 
 bind mtoe_rtx_buf mtoe_rtx_buf_chk #(
@@ -427,5 +435,7 @@ bind mtoe_rtx_buf mtoe_rtx_buf_chk #(
     .tail_wdata    (u_list.tail_wdata),
     .detach_valid  (u_list.detach_valid_reg),
     .rd_start      (u_list.rd_start),
-    .rd_pages      (u_list.rd_pages)
+    .rd_pages      (u_list.rd_pages),
+    .srec_re       (u_list.srec_re),
+    .srec_raddr    (u_list.idle_target)
 );
