@@ -1,11 +1,10 @@
-// Statistics counters in a 1R1W regfile with a registered read port
+// Statistics counters in a 1R1W regfile
 //
 // Count events land in small per-counter deltas in flops, and a sweep folds
-// each nonzero delta into the regfile with a read-modify-write, one counter a
-// cycle. A host read takes the read port for one cycle and returns the stored
-// value plus the delta, so it never waits for the sweep. The 32-bit counters
-// saturate, the two 64-bit frame counters wrap, and a read of a low half
-// copies the high half into a holding register for the next read of it.
+// each nonzero delta into its regfile word with a read-modify-write, one word
+// a cycle. A host read borrows the read port for a cycle and returns the word
+// plus its delta. The 32-bit counters saturate and the two 64-bit frame
+// counters wrap, with the high half latched when the low half is read.
 `include "mtoe_defs.vh"
 
 module mtoe_stats (
