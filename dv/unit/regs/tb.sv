@@ -850,6 +850,15 @@ module tb;
     check_cfg("after mid-traffic reset");
     for (int r = 1; r < 24; r++) expect_counter(12'h400 + 12'(4 * r), 0, "drop after reset");
 
+    // Reads while the first sweep after a reset is still clearing the
+    // regfile, which holds the counts from before the reset
+    rst = 1'b1;
+    step(2);
+    rst = 1'b0;
+    count_on = 1;
+    live_reads(40);
+    count_on = 0;
+
     step(10);
     if (errors == 0) begin
       $display("PASS regs: %0d checks", checks);
