@@ -405,8 +405,14 @@ page descriptors are split by field into two single-port macros written
 in the same cycle: the link macro holds each page's next pointer and the
 record macro holds, for a segment's first page, the segment's length,
 payload sum, message type and page count. Segments of one session are
-contiguous in sequence space, so only the head segment's SEQ is kept, in
-flops beside the head and tail pointers. The free list is threaded
+contiguous in sequence space, so only the head segment's SEQ is kept. It
+shares a word of a small 1R1W regfile with the head pointer, and the
+sequencer reads that word one cycle before the operation that needs it.
+Both are always written together, by an append to an empty list or by a
+splice, so the regfile never needs a read-modify-write. The tail pointers
+and the page counts stay in flops, because a commit links at the tail in
+one cycle and the readiness check reads the page count of every session
+at once. The free list is threaded
 through the same next pointers, so every page is on exactly one list:
 the free list, one session's list, or the chain reserved for the order in
 flight. After reset the free list is empty and a high-water counter hands
@@ -440,8 +446,11 @@ Timers
 
 ``mtoe_timers`` keeps for each session an RTO deadline, a delayed-ACK
 deadline and one long deadline (keepalive and window probe, or TIME-WAIT),
-with SRTT, RTTVAR, RTO and a backoff count, in 1R1W regfiles with the
-armed bits in flops. The long timer also runs in FIN-WAIT-2, armed with
+with SRTT, RTTVAR, the RTO base and the end of the timed segment, in 1R1W
+regfiles. The armed bits, the backoff count and the count of RTO doublings
+stay in flops. The RTO in use is the base (the initial RTO or the last
+estimate) doubled once per backoff and clamped to the maximum, so a
+backoff never has to write the regfile. The long timer also runs in FIN-WAIT-2, armed with
 the TIME-WAIT interval, and closes a session whose peer never sends its
 FIN. A prescaler gives a 1 us tick that drives the RTO,
 delayed-ACK and long timers. A scanner visits one session every one or
@@ -471,6 +480,28 @@ until no order is in flight, then sends FIN. The engine implements
 FIN-WAIT-1, FIN-WAIT-2, CLOSING, TIME-WAIT, CLOSE-WAIT and LAST-ACK, and
 TIME-WAIT lasts a host-set 2 MSL. ABORT sends the RST described above,
 moves the session to CLOSED and returns its list.
+
+Counters
+--------
+
+The 45 counters live in one 64 x 64 regfile, one counter a word, with the
+two 64-bit frame counters in whole words and the 32-bit counters in the
+low half of theirs. Every count event first lands in a small delta in
+flops beside its counter, so any mix of events in one cycle costs nothing
+more than a few adders. A sweep walks the 64 words, one a cycle, and folds
+every nonzero delta into its word with a read-modify-write. The write
+comes one cycle after the read, so an access that reads a word in the
+cycle it is written takes the written value from a copy instead of the
+regfile, which would still return the old word.
+
+A host read takes the read port for one cycle, and the sweep waits. The
+answer is the word plus the delta, so it counts every event before the
+read and does not wait for the sweep. The host reads at most once in three
+cycles, so the sweep comes back to a counter within 96 cycles, and the
+deltas are sized for that (eight bits for a drop reason, which two sources
+can hit in one cycle, seven for the others). After reset the first sweep
+writes every word, and until it has passed a word, a read takes that word
+as zero.
 
 Memories
 --------
@@ -513,12 +544,26 @@ Memories
      - ``fakeregfile_128x64``
      - 1R1W
    * - Timer table
-     - 32 x about 240 bits
-     - 6 x ``fakeregfile_32x46``
+     - 32 x 256 bits
+     - 8 x ``fakeregfile_32x46``
+     - 1R1W
+   * - Arbiter RST sequence numbers
+     - 32 x 32 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
+   * - List heads and head SEQs
+     - 32 x 42 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
+   * - Counters
+     - 64 x 64 bits
+     - ``fakeregfile_128x64``
      - 1R1W
 
-Anything of 4,096 bits or less stays in flops, except the IP ID table,
-which is read for one session at a time and takes one regfile macro. Every RAM sits behind
+Anything else of 4,096 bits or less stays in flops. The IP ID table, the
+list heads and the counters are the exceptions, because each is only ever
+touched one word a cycle. The list heads and the counters replace about
+1,300 and 1,100 flops. Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 
