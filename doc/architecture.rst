@@ -345,7 +345,10 @@ neither. B's commit finds nothing younger and resets the prediction to
 
 An in-window segment whose SEQ is not RCV.NXT still has its ACK field
 processed. Its data is not delivered, a duplicate ACK is owed, and it is
-counted under OUT_OF_ORDER.
+counted under OUT_OF_ORDER. The engine keeps no out-of-order data, by
+design, so every loss costs the peer a retransmission of everything after
+the hole. The duplicate ACKs let the peer start that retransmission at
+once instead of waiting for its RTO.
 
 If the engine is reset while a segment is open on the strategy stream
 (data beats sent, status not yet), the strategy could join those bytes to
@@ -412,8 +415,14 @@ page descriptors are split by field into two single-port macros written
 in the same cycle: the link macro holds each page's next pointer and the
 record macro holds, for a segment's first page, the segment's length,
 payload sum, message type and page count. Segments of one session are
-contiguous in sequence space, so only the head segment's SEQ is kept, in
-flops beside the head and tail pointers. The free list is threaded
+contiguous in sequence space, so only the head segment's SEQ is kept. It
+shares a word of a small 1R1W regfile with the head pointer, and the
+sequencer reads that word one cycle before the operation that needs it.
+Both are always written together, by an append to an empty list or by a
+splice, so the regfile never needs a read-modify-write. The tail pointers
+and the page counts stay in flops, because a commit links at the tail in
+one cycle and the readiness check reads the page count of every session
+at once. The free list is threaded
 through the same next pointers, so every page is on exactly one list:
 the free list, one session's list, or the chain reserved for the order in
 flight. After reset the free list is empty and a high-water counter hands
@@ -487,6 +496,28 @@ FIN-WAIT-1, FIN-WAIT-2, CLOSING, TIME-WAIT, CLOSE-WAIT and LAST-ACK, and
 TIME-WAIT lasts a host-set 2 MSL. ABORT sends the RST described above,
 moves the session to CLOSED and returns its list.
 
+Counters
+--------
+
+The 45 counters live in one 64 x 64 regfile, one counter a word, with the
+two 64-bit frame counters in whole words and the 32-bit counters in the
+low half of theirs. Every count event first lands in a small delta in
+flops beside its counter, so any mix of events in one cycle costs nothing
+more than a few adders. A sweep walks the 64 words, one a cycle, and folds
+every nonzero delta into its word with a read-modify-write. The write
+comes one cycle after the read, so an access that reads a word in the
+cycle it is written takes the written value from a copy instead of the
+regfile, which would still return the old word.
+
+A host read takes the read port for one cycle, and the sweep waits. The
+answer is the word plus the delta, so it counts every event before the
+read and does not wait for the sweep. The host reads at most once in three
+cycles, so the sweep comes back to a counter within 96 cycles, and the
+deltas are sized for that (eight bits for a drop reason, which two sources
+can hit in one cycle, seven for the others). After reset the first sweep
+writes every word, and until it has passed a word, a read takes that word
+as zero.
+
 Memories
 --------
 
@@ -543,10 +574,21 @@ Memories
      - 32 x 32 bits
      - ``fakeregfile_32x46``
      - 1R1W
+   * - List heads and head SEQs
+     - 32 x 42 bits
+     - ``fakeregfile_32x46``
+     - 1R1W
+   * - Counters
+     - 64 x 64 bits
+     - ``fakeregfile_128x64``
+     - 1R1W
 
-Anything of 4,096 bits or less stays in flops, except the IP ID table, the
-receive window parameter and the published TS.Recent, which are read for
-one session at a time and take one regfile macro each. Every RAM sits behind
+Anything else of 4,096 bits or less stays in flops. The IP ID table, the
+list heads, the counters, the session engine's receive window parameter
+and its published TS.Recent are the exceptions, because each is only ever
+touched one word a cycle. The list heads and the counters replace about
+1,300 and 1,100 flops, and the two session engine regfiles about 2,000.
+Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the
 simulation models of the macros.
 
