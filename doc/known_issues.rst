@@ -13,19 +13,6 @@ Failing tests
 Every unit testbench passes. These top-level tests fail against the
 current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
 
-* ``simultaneous_open``: a SYN-ACK from the peer in SYN-RECEIVED
-  (SEQ = IRS, ACK = ISS + 1) is not taken, so the engine stays in
-  SYN-RECEIVED and keeps sending its SYN-ACK. The ACK path passes.
-* ``time_wait_fin``: the FIN sent again in TIME-WAIT is acknowledged, but
-  the 2 MSL timer is not restarted, so the session closes one interval
-  after entering TIME-WAIT.
-* ``old_ack``: an ACK below SND.UNA - MAX.SND.WND is dropped without the
-  ACK that RFC 5961 section 5.2 asks for.
-* ``fin_edge``: a FIN one byte past the receive window is taken when the
-  segment's data ends exactly on the window edge.
-* ``fin_wait_2_data``: data received in FIN-WAIT-2 does not restart the
-  FIN-WAIT-2 timeout, so a half-closed peer that keeps sending for longer
-  than ``TIME_WAIT`` is closed without a RST.
 * ``return_cut``: after an ABORT while the session's RTO retransmission
   is on the wire, an order start on another session two cycles later
   did not cut that retransmission and waited 264 cycles for it (round 1).
