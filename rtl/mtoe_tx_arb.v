@@ -149,7 +149,8 @@ module mtoe_tx_arb #(
       assign in_syn_rcvd[g] = syn_rcvd;
       wire others = fin_reg[g] || chal_reg[g] || (dup_reg[g*DUP_W+:DUP_W] != {DUP_W{1'b0}}) ||
           ack_reg[g] || probe_reg[g] || keep_reg[g];
-      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent)) || (syn_reg[g] && syn_sent) ||
+      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent || syn_rcvd)) ||
+          (syn_reg[g] && syn_sent) ||
           (synack_reg[g] && syn_rcvd && synack_ready[g]) || (tmpl_ready[g] && others);
     end
   endgenerate
@@ -222,7 +223,9 @@ module mtoe_tx_arb #(
   wire [SESSION_W-1:0] cs = cand_session_reg;
   wire c_ready = tmpl_ready[cs];
   wire [`MTOE_STATE_W-1:0] c_state = tcp_state[cs*`MTOE_STATE_W+:`MTOE_STATE_W];
-  wire c_rst_ok = rst_reg[cs] && (c_ready || c_state == `MTOE_ST_SYN_SENT);
+  // Before the control slot is built a RST goes out from the SYN slot
+  wire c_rst_ok = rst_reg[cs] && (c_ready || (c_state == `MTOE_ST_SYN_SENT) ||
+      (c_state == `MTOE_ST_SYN_RECEIVED));
   wire c_dup = (dup_reg[cs*DUP_W+:DUP_W] != {DUP_W{1'b0}});
   wire c_syn_ok = syn_reg[cs] && (c_state == `MTOE_ST_SYN_SENT);
   wire c_synack_ok = synack_reg[cs] && synack_ready[cs] && (c_state == `MTOE_ST_SYN_RECEIVED);
