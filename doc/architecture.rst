@@ -268,10 +268,12 @@ session we compute the window room (send limit minus SND.NXT) once. Each
 type then needs only an 11-bit compare of the room's low bits with its
 length, because subtracting a length below 2048 can only flip bit 31 of
 the room through a borrow that runs over zeros in bits 30:11. The page
-cap and the pool are clamped to four pages, so their checks are 3-bit
-compares. The index of the longest startable type of each session is
-kept beside the table (updated the cycle after a length write) for
-``wnd_blocked``.
+cap and the pool are turned into four flags per session, one per page
+count from one to four, and each type picks its flag with bits 9:8 of its
+entry. The index of the longest startable type of each session is kept
+beside the table (updated the cycle after a length write). ``wnd_blocked``
+is judged one cycle after ``order_ready``, from the registered bit of that
+type, so the 4:1 pick never follows the window compare.
 
 Transmit arbitration
 ~~~~~~~~~~~~~~~~~~~~

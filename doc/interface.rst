@@ -679,7 +679,8 @@ Published state
    * - ``wnd_blocked``
      - ``mtoe_tx_spec``
      - The ``order_ready`` bit of the session's longest startable type is
-       low only because the peer's window is too small. The timers send
+       low only because the peer's window is too small. It lags the state
+       behind it by one cycle more than ``order_ready``. The timers send
        window probes at the RTO interval while it is high.
    * - ``ts_now``
      - ``mtoe_timers``

@@ -4,8 +4,8 @@
 // as length minus one, with a flag for a length that cannot be started, so a
 // start reads its last beat and tkeep without an add. Every cycle each type
 // is judged on its own length against the session's page cap, the pool and
-// the peer's window. order_ready and wnd_blocked are registered, so they lag
-// their inputs by one cycle.
+// the peer's window, and order_ready is registered one cycle behind its
+// inputs. wnd_blocked is judged from those registered bits one cycle later.
 `include "mtoe_defs.vh"
 
 module mtoe_tx_spec_ready #(
@@ -58,7 +58,6 @@ module mtoe_tx_spec_ready #(
   localparam ENTRIES = SESSIONS * TYPES;
   localparam BYTE_SHIFT = 3;
   localparam PAGE_SHIFT = 8;
-  localparam PAGES_W = 3;
   localparam HIGH_LSB = 16;
   localparam [`MTOE_AXIL_ADDR_W-1:0] OFFSET_LEN01 = `MTOE_REG_MSG_LEN01 - `MTOE_REG_SESSION;
   localparam [`MTOE_AXIL_ADDR_W-1:0] OFFSET_LEN23 = `MTOE_REG_MSG_LEN23 - `MTOE_REG_SESSION;
@@ -66,7 +65,6 @@ module mtoe_tx_spec_ready #(
   localparam [`MTOE_PRM_ADDR_W-1:0] ADDR_LEN23 = OFFSET_LEN23[`MTOE_PRM_ADDR_W+1:2];
   localparam [LEN_W-1:0] MAX_LEN = `MTOE_MAX_ORDER_BYTES;
   localparam [CNT_W:0] PAGE_CAP = `MTOE_SESSION_PAGE_CAP;
-  localparam [PAGES_W-1:0] MAX_PAGES = MAX_LEN[LEN_W-1:PAGE_SHIFT];
   localparam [BEAT_W-1:0] FIT_BEATS = `MTOE_FIT_BEATS;
 
   // Table entry: bit LEN_W-1 is set when the type cannot be started, the
@@ -153,11 +151,23 @@ module mtoe_tx_spec_ready #(
     end
   end
 
-  // Pages the pool can still give, clamped to the largest message
-  wire [PAGES_W-1:0] pool_pages = (buf_free_pages >= {{(PAGE_W + 1 - PAGES_W) {1'b0}}, MAX_PAGES}) ? MAX_PAGES : buf_free_pages[PAGES_W-1:0];
+  // Page counts that still fit in the pool, by page count minus one. The
+  // largest message needs four pages, so only counts 1 to 4 are judged.
+  localparam FITS = 4;
+
+  wire [FITS-1:0] pool_fit;
+
+  genvar k;
+  generate
+    for (k = 0; k < FITS; k = k + 1) begin : g_pool
+      localparam [PAGE_W:0] POOL_LESS = k;
+      assign pool_fit[k] = (buf_free_pages > POOL_LESS);
+    end
+  endgenerate
 
   // Readiness per session and type
-  reg [ENTRIES-1:0] order_ready_reg;
+  reg [ ENTRIES-1:0] order_ready_reg;
+  reg [SESSIONS-1:0] longest_base_reg;
   reg [SESSIONS-1:0] wnd_blocked_reg;
 
   genvar s;
@@ -171,15 +181,18 @@ module mtoe_tx_spec_ready #(
       wire state_ok = (state == `MTOE_ST_ESTABLISHED) || (state == `MTOE_ST_CLOSE_WAIT);
       wire other_ok = state_ok && tmpl_ready[s] && !conn_closing[s];
 
-      // Pages left under the cap, clamped to the largest message
-      wire [CNT_W:0] cap_room = PAGE_CAP - {1'b0, used};
-      wire [PAGES_W-1:0] cap_pages = cap_room[CNT_W] ? {PAGES_W{1'b0}} :
-          ((cap_room >= {{(CNT_W + 1 - PAGES_W) {1'b0}}, MAX_PAGES}) ? MAX_PAGES : cap_room[PAGES_W-1:0]);
+      // Page counts that fit under the cap and in the pool
+      wire [FITS-1:0] page_fit;
+      for (k = 0; k < FITS; k = k + 1) begin : g_fit
+        localparam [CNT_W:0] CAP_LEFT = PAGE_CAP - k;
+        assign page_fit[k] = pool_fit[k] && ({1'b0, used} < CAP_LEFT);
+      end
 
       // Window room. SND.NXT + len is within the limit when room - len is
       // not negative modulo 2^32. The subtract of len only borrows out of
       // the low bits, so bit 31 of room - len flips exactly when that borrow
-      // runs through zeros up to it.
+      // runs through zeros up to it. The low compare does not wait for the
+      // high bits of the room.
       wire [SEQ_W-1:0] room = limit - snd_nxt;
       wire room_high_zero = (room[SEQ_W-2:LEN_W] == {(SEQ_W - 1 - LEN_W) {1'b0}});
 
@@ -188,29 +201,26 @@ module mtoe_tx_spec_ready #(
 
       for (t = 0; t < TYPES; t = t + 1) begin : g_type
         wire [LEN_W-1:0] type_entry = entry_reg[s*TYPES+t];
-        wire startable = !type_entry[OFF];
-        // pages - 1 is the length minus one over 256
-        wire [PAGES_W-1:0] pages_less = {
-          {(PAGES_W - (OFF - PAGE_SHIFT)) {1'b0}}, type_entry[OFF-1:PAGE_SHIFT]
-        };
-        wire cap_ok = (pages_less < cap_pages);
-        wire pool_ok = (pages_less < pool_pages);
+        // Bits 9:8 of length minus one are the page count minus one
+        assign type_ok[t] = !type_entry[OFF] && page_fit[type_entry[OFF-1:PAGE_SHIFT]];
         // room < len is room <= len - 1
         wire borrow = (room[LEN_W-1:0] <= {1'b0, type_entry[OFF-1:0]});
         assign type_window_ok[t] = !(room[SEQ_W-1] ^ (borrow && room_high_zero));
-        assign type_ok[t] = startable && cap_ok && pool_ok;
       end
 
-      wire longest_ok = type_ok[longest_reg[s]];
-      wire longest_window_ok = type_window_ok[longest_reg[s]];
+      // wnd_blocked from the registered bits, one cycle after order_ready
+      wire [TYPE_W-1:0] longest = longest_reg[s];
+      wire [ TYPES-1:0] ready_row = order_ready_reg[s*TYPES+:TYPES];
 
       always @(posedge clk) begin
         if (rst) begin
           order_ready_reg[s*TYPES+:TYPES] <= {TYPES{1'b0}};
+          longest_base_reg[s]             <= 1'b0;
           wnd_blocked_reg[s]              <= 1'b0;
         end else begin
           order_ready_reg[s*TYPES+:TYPES] <= {TYPES{other_ok}} & type_ok & type_window_ok;
-          wnd_blocked_reg[s] <= other_ok && any_reg[s] && longest_ok && !longest_window_ok;
+          longest_base_reg[s] <= other_ok && any_reg[s] && type_ok[longest];
+          wnd_blocked_reg[s] <= longest_base_reg[s] && !ready_row[longest];
         end
       end
     end

@@ -71,6 +71,8 @@
   bit [31:0] last_seq;
   bit exp_ready[SESSIONS][4];
   bit exp_blocked[SESSIONS];
+  // wnd_blocked lags the state one cycle more than order_ready
+  bit exp_blocked_prev[SESSIONS];
   bit [31:0] nxt_bump;
   int nxt_bump_session;
   bit nxt_bump_valid;
@@ -433,14 +435,14 @@
     if (cycle > last_prm_cycle + 4) begin
       for (int s = 0; s < SESSIONS; s++) begin
         bit [3:0] want = {exp_ready[s][3], exp_ready[s][2], exp_ready[s][1], exp_ready[s][0]};
-        if (order_ready[s*4+:4] !== want || wnd_blocked[s] !== exp_blocked[s]) begin
+        if (order_ready[s*4+:4] !== want || wnd_blocked[s] !== exp_blocked_prev[s]) begin
           fail($sformatf(
                "order_ready/wnd_blocked of session %0d is %04b/%0b, expected %04b/%0b",
                s,
                order_ready[s*4+:4],
                wnd_blocked[s],
                want,
-               exp_blocked[s]
+               exp_blocked_prev[s]
                ));
         end
       end
@@ -455,6 +457,7 @@
     for (int s = 0; s < SESSIONS; s++) begin
       for (int y = 0; y < 4; y++) exp_ready[s][y] = 0;
       exp_blocked[s] = 0;
+      exp_blocked_prev[s] = 0;
     end
     exp_results.delete();
     exp_exc.delete();
@@ -465,6 +468,7 @@
   task automatic update_ready();
     for (int s = 0; s < SESSIONS; s++) begin
       int longest = longest_of(s);
+      exp_blocked_prev[s] = exp_blocked[s];
       for (int y = 0; y < 4; y++)
       exp_ready[s][y] = ready_for(s, m_len[s][y]) && window_for(s, m_len[s][y]);
       exp_blocked[s] = ready_for(s, longest) && !window_for(s, longest);
