@@ -275,6 +275,13 @@ beside the table (updated the cycle after a length write). ``wnd_blocked``
 is judged one cycle after ``order_ready``, from the registered bit of that
 type, so the 4:1 pick never follows the window compare.
 
+At the checksum request the window is checked again against the send
+limit published in that cycle. The order's end in sequence space and its
+session (one-hot) are held in flops, so the late limit only passes an
+and-or select and one 31-bit compare. A late-field fold never happens in
+the start cycle, so the fold terms take the order's last beat and tkeep
+from flops and not from the start-cycle table read.
+
 Transmit arbitration
 ~~~~~~~~~~~~~~~~~~~~
 

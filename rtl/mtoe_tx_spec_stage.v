@@ -16,6 +16,8 @@ module mtoe_tx_spec_stage (
     input wire                    order_start,
     input wire [`MTOE_BEAT_W-1:0] last_beat,
     input wire [`MTOE_KEEP_W-1:0] last_mask,
+    input wire [`MTOE_BEAT_W-1:0] order_last,
+    input wire [`MTOE_KEEP_W-1:0] order_mask,
 
     // Payload beat to stage
     input wire                    pay_valid,
@@ -114,7 +116,11 @@ module mtoe_tx_spec_stage (
   wire field_low = (late_beat < FLOP_BEATS);
   wire field_arriving = field && pay_valid && (late_beat == pay_index);
   wire field_arrived = field && ({1'b0, late_beat} < arrived);
-  wire field_fold = field_low && field_arrived;
+  // A fold never fires in the start cycle, so it takes the order's length
+  // from flops rather than from the start-cycle table read
+  wire [KEEP_W-1:0] fold_bytes = late_mask & length_mask(late_beat, order_last, order_mask);
+  wire field_fold = late_valid && !order_start && field_low && (fold_bytes != {KEEP_W{1'b0}}) &&
+      ({1'b0, late_beat} < arrived_reg);
   wire field_hold = field && !field_low && !field_arrived && !field_arriving;
   wire [DATA_W-1:0] late_bits = bit_mask(late_bytes);
   wire [FLOP_W-1:0] late_slot = late_beat[FLOP_W-1:0];
@@ -317,13 +323,14 @@ module mtoe_tx_spec_stage (
 
   // Fold terms ~m and m' of each changed word, reduced to two
   wire [DATA_W-1:0] fold_old = stage_reg[late_slot];
-  wire [DATA_W-1:0] fold_new = (late_data & late_bits) | (fold_old & ~late_bits);
+  wire [DATA_W-1:0] fold_bits = bit_mask(fold_bytes);
+  wire [DATA_W-1:0] fold_new = (late_data & fold_bits) | (fold_old & ~fold_bits);
 
   reg [CSUM_W-1:0] fold_term[0:2*WORDS-1];
   integer fold_word;
   always @(*) begin
     for (fold_word = 0; fold_word < WORDS; fold_word = fold_word + 1) begin
-      if (|late_bytes[fold_word*2+:2]) begin
+      if (|fold_bytes[fold_word*2+:2]) begin
         fold_term[2*fold_word]   = ~word_of(fold_old, fold_word);
         fold_term[2*fold_word+1] = word_of(fold_new, fold_word);
       end else begin
