@@ -169,7 +169,6 @@ module mtoe_tx_spec #(
   reg pend_reg;
   reg [RESULT_W-1:0] pend_code_reg;
   reg hold_reg;
-  reg [SEQ_W-1:0] order_end_reg;
 
   // Payload packet registers
   reg packet_open_reg;
@@ -238,22 +237,41 @@ module mtoe_tx_spec #(
   assign ord_type    = launch_start ? s_start_type : type_reg;
   assign ord_len     = launch_start ? look_len : len_reg;
 
-  // Session state and window at the checksum request. The end of the order
-  // in sequence space is kept in a flop, so the check against the limit
-  // published in this cycle is one subtract.
+  // Session state and window at the checksum request. We keep the end of
+  // the order in sequence space and the session as a one-hot word in flops,
+  // so the limit published in this cycle only passes an and-or select and
+  // one compare. SND.NXT + len is within the limit when limit - end is not
+  // negative modulo 2^32, and bit 31 of that difference is the xor of both
+  // bits 31 with the borrow out of bits 30:0.
+  reg [SEQ_W-1:0] order_end_reg;
+  reg [SESSIONS-1:0] session_hot_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      order_end_reg <= {SEQ_W{1'b0}};
+      order_end_reg   <= {SEQ_W{1'b0}};
+      session_hot_reg <= {SESSIONS{1'b0}};
     end else begin
       order_end_reg <= seq_reg + {{(SEQ_W - LEN_W) {1'b0}}, len_reg};
+      if (start_fire) begin
+        session_hot_reg <= {{(SESSIONS - 1) {1'b0}}, 1'b1} << s_start_session;
+      end
+    end
+  end
+
+  reg [SEQ_W-1:0] order_limit;
+  integer limit_session;
+  always @(*) begin
+    order_limit = {SEQ_W{1'b0}};
+    for (limit_session = 0; limit_session < SESSIONS; limit_session = limit_session + 1) begin
+      order_limit = order_limit |
+          (tcp_snd_lim[limit_session*SEQ_W+:SEQ_W] & {SEQ_W{session_hot_reg[limit_session]}});
     end
   end
 
   wire [STATE_W-1:0] order_state = tcp_state[session_reg*STATE_W+:STATE_W];
-  wire [SEQ_W-1:0] order_limit = tcp_snd_lim[session_reg*SEQ_W+:SEQ_W];
-  wire [SEQ_W-1:0] order_room = order_limit - order_end_reg;
+  wire limit_below = (order_limit[SEQ_W-2:0] < order_end_reg[SEQ_W-2:0]);
+  wire window_ok = !(order_limit[SEQ_W-1] ^ order_end_reg[SEQ_W-1] ^ limit_below);
   wire state_ok = (order_state == `MTOE_ST_ESTABLISHED) || (order_state == `MTOE_ST_CLOSE_WAIT);
-  wire window_ok = !order_room[SEQ_W-1];
 
   // Checksum request: go or poison from the order state, this cycle's strobes
   // and the published session state and send limit
@@ -426,6 +444,8 @@ module mtoe_tx_spec #(
       .order_start (start_go),
       .last_beat   (last_cur),
       .last_mask   (keep_cur),
+      .order_last  (last_reg),
+      .order_mask  (keep_reg),
       .pay_valid   (pay_stage),
       .pay_index   (packet_index[BEAT_W-1:0]),
       .pay_data    (s_order_tdata),
