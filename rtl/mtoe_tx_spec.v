@@ -269,7 +269,29 @@ module mtoe_tx_spec #(
   end
 
   wire [STATE_W-1:0] order_state = tcp_state[session_reg*STATE_W+:STATE_W];
-  wire limit_below = (order_limit[SEQ_W-2:0] < order_end_reg[SEQ_W-2:0]);
+  // Borrow out of bits 30:0, as a tree of less and equal flags so that its
+  // depth grows with the log of the width
+  function less_than;
+    input [SEQ_W-2:0] a;
+    input [SEQ_W-2:0] b;
+    reg [SEQ_W-1:0] less;
+    reg [SEQ_W-1:0] equal;
+    integer span;
+    integer i;
+    begin
+      less  = {1'b0, ~a & b};
+      equal = {1'b1, ~(a ^ b)};
+      for (span = 1; span < SEQ_W; span = span * 2) begin
+        for (i = 0; i + span < SEQ_W; i = i + 2 * span) begin
+          less[i]  = less[i+span] | (equal[i+span] & less[i]);
+          equal[i] = equal[i+span] & equal[i];
+        end
+      end
+      less_than = less[0];
+    end
+  endfunction
+
+  wire limit_below = less_than(order_limit[SEQ_W-2:0], order_end_reg[SEQ_W-2:0]);
   wire window_ok = !(order_limit[SEQ_W-1] ^ order_end_reg[SEQ_W-1] ^ limit_below);
   wire state_ok = (order_state == `MTOE_ST_ESTABLISHED) || (order_state == `MTOE_ST_CLOSE_WAIT);
 
