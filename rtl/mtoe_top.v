@@ -393,6 +393,7 @@ module mtoe_top #(
   mtoe_regs #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W),
+      .PAGES    (PAGES),
       .PAGE_W   (PAGE_W)
   ) u_regs (
       .clk            (clk),
