@@ -693,10 +693,15 @@ Configuration and host path
 samples them where it uses them.
 
 The session parameter bus carries every host write to a session-window
-parameter register (``PEER_MAC_LO`` to ``ISN``): ``prm_valid`` is a
-one-cycle pulse with ``prm_session`` (the ``SESSION`` register at the time
-of the write), ``prm_addr`` (the register's byte offset minus 0x100,
-divided by four) and ``prm_data``. Each unit keeps the fields it needs.
+parameter register (``PEER_MAC_LO`` to ``ISN``) as a valid/ready
+handshake with ``prm_session`` (the ``SESSION`` register at the time of
+the write), ``prm_addr`` (the register's byte offset minus 0x100, divided
+by four) and ``prm_data``. Only ``mtoe_tx_tmpl`` drives ``prm_ready``,
+high while its 16-entry parameter write queue has room, and the other
+units take the write in the handshake cycle. ``mtoe_regs`` holds
+``prm_valid`` and the write fields until the handshake, and holds the
+AXI4-Lite write response and the write channel with them. Each unit keeps
+the fields it needs.
 ``mtoe_tx_tmpl`` keeps the header parameters of every session,
 ``mtoe_tx_spec`` the message lengths, ``mtoe_rx_tcp`` the TCP parameters
 and receive window, and ``mtoe_rx_lookup`` one staged key made of the last

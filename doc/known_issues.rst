@@ -34,13 +34,6 @@ Targets not yet met or not measured
 * Before the clock tree, input ports that feed a flop directly show about
   -17 ps of hold slack, because the minimum input delay is zero. The
   layout flow's hold repair is expected to fix this, but it has not run.
-* Parameter writes wait in a 16-entry queue in ``mtoe_tx_tmpl`` for a
-  cycle without a template read, and the parameter bus has no ready. At
-  10 Gb/s pacing the queue cannot fill, but with a MAC that takes a beat
-  every cycle a long burst of host parameter writes during heavy transmit
-  traffic can overflow it and lose a write. The assertion ``a_prm_room``
-  reports it in simulation. The fix is a ready on the parameter bus that
-  holds the AXI4-Lite write in ``mtoe_regs``.
 * Yosys's FSM extraction is switched off in the flow, because it does not
   finish on the session select in ``mtoe_rx_deliver``.
 

@@ -11,7 +11,13 @@ Bus behaviour
 
 A write is taken when its address and data are both valid. ``awready`` and
 ``wready`` rise together in that cycle, and the response is valid in the
-next cycle. A read of a local register is answered in the cycle after the
+next cycle. A write to a session parameter register (0x104 to 0x130) is
+answered only once the template unit has taken it. Its response is valid
+in the cycle after the parameter bus handshake, at the earliest two cycles
+after the write, and no other write is taken until it is. The template
+unit queues parameter writes and stores them in cycles without a frame
+read, so with the MAC taking a beat every cycle a burst of parameter
+writes is slowed to the rate the queue drains, and no write is lost. A read of a local register is answered in the cycle after the
 read address is taken, and a read of a counter in the cycle after that,
 because counters are read through a registered port. One write and one read
 can be in progress at once. When a read and a write of the same register

@@ -4,8 +4,9 @@
 // on B in the next cycle. A read of a local register is answered in the next
 // cycle, a read of a counter one cycle later because it goes through the
 // registered read port of mtoe_stats. Session parameter writes are kept in
-// one shadow per register and broadcast on prm_*, and a COMMAND write starts
-// a handshake to mtoe_conn_mgr that runs until cmd_done.
+// one shadow per register and broadcast on prm_*, where they wait for
+// prm_ready before B is answered. A COMMAND write starts a handshake to
+// mtoe_conn_mgr that runs until cmd_done.
 `include "mtoe_defs.vh"
 
 module mtoe_regs #(
@@ -53,6 +54,7 @@ module mtoe_regs #(
 
     // Session parameter bus
     output wire                        prm_valid,
+    input  wire                        prm_ready,
     output wire [       SESSION_W-1:0] prm_session,
     output wire [`MTOE_PRM_ADDR_W-1:0] prm_addr,
     output wire [                31:0] prm_data,
@@ -271,7 +273,8 @@ module mtoe_regs #(
   reg stat_wait_reg;
 
   // Write channel
-  wire write_take = !rst && s_axil_awvalid && s_axil_wvalid && !bvalid_reg;
+  wire write_take = !rst && s_axil_awvalid && s_axil_wvalid && !bvalid_reg && !prm_valid_reg;
+  wire prm_take = prm_valid_reg && prm_ready;
   wire write_local = is_local(s_axil_awaddr);
   wire write_param = is_param(s_axil_awaddr);
   wire write_mapped = write_local || write_param || is_counter(s_axil_awaddr);
@@ -288,9 +291,12 @@ module mtoe_regs #(
     if (rst) begin
       bvalid_reg <= 1'b0;
       bresp_reg  <= RESP_OKAY;
-    end else if (write_take) begin
+    end else if (write_take && !write_param) begin
       bvalid_reg <= 1'b1;
       bresp_reg  <= write_mapped ? RESP_OKAY : RESP_SLVERR;
+    end else if (prm_take) begin
+      bvalid_reg <= 1'b1;
+      bresp_reg  <= RESP_OKAY;
     end else if (s_axil_bready) begin
       bvalid_reg <= 1'b0;
     end
@@ -390,19 +396,21 @@ module mtoe_regs #(
     end
   endgenerate
 
+  // A parameter write holds B and the write channel until the template unit
+  // takes it, because its write queue drains only between frame reads.
   always @(posedge clk) begin
     if (rst) begin
       prm_valid_reg <= 1'b0;
       prm_addr_reg <= {PRM_W{1'b0}};
       prm_data_reg <= {DATA_W{1'b0}};
       prm_session_reg <= {SESSION_W{1'b0}};
-    end else begin
-      prm_valid_reg <= write_take && write_param;
-      if (write_take && write_param) begin
-        prm_addr_reg <= write_index;
-        prm_data_reg <= param_new;
-        prm_session_reg <= session_reg;
-      end
+    end else if (write_take && write_param) begin
+      prm_valid_reg <= 1'b1;
+      prm_addr_reg <= write_index;
+      prm_data_reg <= param_new;
+      prm_session_reg <= session_reg;
+    end else if (prm_ready) begin
+      prm_valid_reg <= 1'b0;
     end
   end
 

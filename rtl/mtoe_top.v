@@ -114,6 +114,8 @@ module mtoe_top #(
 
   // Session parameter write bus
   wire                               prm_valid;
+  wire                               prm_ready;
+  wire                               prm_take;
   wire [              SESSION_W-1:0] prm_session;
   wire [       `MTOE_PRM_ADDR_W-1:0] prm_addr;
   wire [                       31:0] prm_data;
@@ -389,6 +391,10 @@ module mtoe_top #(
   wire [         `MTOE_REASON_W-1:0] st_tcp_reason;
   wire                               st_deliver_valid;
 
+  // Only the template unit can hold a parameter write, and the other units
+  // see it in the cycle it is taken
+  assign prm_take = prm_valid && prm_ready;
+
   // Host registers
   mtoe_regs #(
       .SESSIONS (SESSIONS),
@@ -429,6 +435,7 @@ module mtoe_top #(
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_chack_limit(cfg_chack_limit),
       .prm_valid      (prm_valid),
+      .prm_ready      (prm_ready),
       .prm_session    (prm_session),
       .prm_addr       (prm_addr),
       .prm_data       (prm_data),
@@ -598,7 +605,7 @@ module mtoe_top #(
   ) u_rx_lookup (
       .clk              (clk),
       .rst              (rst),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_take),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -716,7 +723,7 @@ module mtoe_top #(
       .vd_session       (vd_session),
       .vd_good          (vd_good),
       .vd_rcv_nxt       (vd_rcv_nxt),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_take),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -839,7 +846,7 @@ module mtoe_top #(
       .m_result_code    (m_result_code),
       .m_result_seq     (m_result_seq),
       .order_ready      (order_ready),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_take),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -935,6 +942,7 @@ module mtoe_top #(
       .rst         (rst),
       .cfg_mac_addr(cfg_mac_addr),
       .prm_valid   (prm_valid),
+      .prm_ready   (prm_ready),
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),

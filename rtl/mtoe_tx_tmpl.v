@@ -18,10 +18,11 @@ module mtoe_tx_tmpl #(
     input wire [`MTOE_MAC_W-1:0] cfg_mac_addr,
 
     // Session parameter writes
-    input wire                        prm_valid,
-    input wire [       SESSION_W-1:0] prm_session,
-    input wire [`MTOE_PRM_ADDR_W-1:0] prm_addr,
-    input wire [                31:0] prm_data,
+    input  wire                        prm_valid,
+    output wire                        prm_ready,
+    input  wire [       SESSION_W-1:0] prm_session,
+    input  wire [`MTOE_PRM_ADDR_W-1:0] prm_addr,
+    input  wire [                31:0] prm_data,
 
     // Build requests
     input  wire                 bld_valid,
@@ -137,10 +138,7 @@ module mtoe_tx_tmpl #(
 
   wire prm_stored = (prm_addr >= PRM_FIRST) && (prm_addr <= PRM_LAST);
   wire [PRM_INDEX_W-1:0] prm_index = prm_addr[PRM_INDEX_W-1:0] - PRM_FIRST[PRM_INDEX_W-1:0];
-  // Read only by the bound checker, which asserts that a write always finds room
-  /* verilator lint_off UNUSEDSIGNAL */
   wire prm_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire prm_pend;
   wire [PRM_ENTRY_W-1:0] prm_head;
   wire prm_drain;
@@ -162,6 +160,9 @@ module mtoe_tx_tmpl #(
       .count  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Ready only on queue room, so a write to a word kept elsewhere may wait too
+  assign prm_ready = prm_push_ready;
 
   wire [SESSION_W-1:0] prm_head_session = prm_head[PRM_ENTRY_W-1-:SESSION_W];
   wire [PRM_INDEX_W-1:0] prm_head_index = prm_head[32+:PRM_INDEX_W];

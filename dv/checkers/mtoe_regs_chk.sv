@@ -1,29 +1,38 @@
 // AXI4-Lite and command handshake rules at mtoe_regs
-module mtoe_regs_chk (
-    input logic        clk,
-    input logic        rst,
-    input logic [11:0] s_axil_awaddr,
-    input logic        s_axil_awvalid,
-    input logic        s_axil_awready,
-    input logic [31:0] s_axil_wdata,
-    input logic        s_axil_wvalid,
-    input logic        s_axil_wready,
-    input logic [ 1:0] s_axil_bresp,
-    input logic        s_axil_bvalid,
-    input logic        s_axil_bready,
-    input logic [11:0] s_axil_araddr,
-    input logic        s_axil_arvalid,
-    input logic        s_axil_arready,
-    input logic [31:0] s_axil_rdata,
-    input logic [ 1:0] s_axil_rresp,
-    input logic        s_axil_rvalid,
-    input logic        s_axil_rready,
-    input logic        cmd_valid,
-    input logic        cmd_ready,
-    input logic [ 3:0] cmd_op,
-    input logic [31:0] cmd_data,
-    input logic        cmd_done,
-    input logic        busy_reg
+`include "mtoe_defs.vh"
+
+module mtoe_regs_chk #(
+    parameter SESSION_W = 5
+) (
+    input logic                        clk,
+    input logic                        rst,
+    input logic [                11:0] s_axil_awaddr,
+    input logic                        s_axil_awvalid,
+    input logic                        s_axil_awready,
+    input logic [                31:0] s_axil_wdata,
+    input logic                        s_axil_wvalid,
+    input logic                        s_axil_wready,
+    input logic [                 1:0] s_axil_bresp,
+    input logic                        s_axil_bvalid,
+    input logic                        s_axil_bready,
+    input logic [                11:0] s_axil_araddr,
+    input logic                        s_axil_arvalid,
+    input logic                        s_axil_arready,
+    input logic [                31:0] s_axil_rdata,
+    input logic [                 1:0] s_axil_rresp,
+    input logic                        s_axil_rvalid,
+    input logic                        s_axil_rready,
+    input logic                        prm_valid,
+    input logic                        prm_ready,
+    input logic [       SESSION_W-1:0] prm_session,
+    input logic [`MTOE_PRM_ADDR_W-1:0] prm_addr,
+    input logic [                31:0] prm_data,
+    input logic                        cmd_valid,
+    input logic                        cmd_ready,
+    input logic [                 3:0] cmd_op,
+    input logic [                31:0] cmd_data,
+    input logic                        cmd_done,
+    input logic                        busy_reg
 );
 
   // Nothing is taken during reset
@@ -70,6 +79,21 @@ module mtoe_regs_chk (
   assert property (@(posedge clk) disable iff (rst)
     s_axil_arvalid && s_axil_arready |=> ##[0:1] s_axil_rvalid);
 
+  // A parameter write holds the write channel and its B until it is taken
+  a_prm_held :
+  assert property (@(posedge clk) disable iff (rst)
+    prm_valid && !prm_ready |=> prm_valid && $stable(
+      {prm_session, prm_addr, prm_data}
+  ));
+  a_prm_no_b :
+  assert property (@(posedge clk) disable iff (rst) prm_valid |-> !s_axil_bvalid && !s_axil_awready);
+  a_prm_b_next :
+  assert property (@(posedge clk) disable iff (rst) prm_valid && prm_ready |=> s_axil_bvalid);
+  a_prm_from_write :
+  assert property (@(posedge clk) disable iff (rst) !prm_valid ##1 prm_valid |-> $past(
+      s_axil_awvalid && s_axil_awready
+  ));
+
   // Command handshake
   a_cmd_held :
   assert property (@(posedge clk) disable iff (rst)
@@ -85,7 +109,7 @@ module mtoe_regs_chk (
 
 endmodule
 
-bind mtoe_regs mtoe_regs_chk u_regs_chk (.*);
+bind mtoe_regs mtoe_regs_chk #(.SESSION_W(SESSION_W)) u_regs_chk (.*);
 
 // Counter deltas of mtoe_stats never overflow before the sweep folds them
 module mtoe_stats_chk (

@@ -8,6 +8,10 @@ module mtoe_tx_tmpl_chk #(
     input logic rst,
 
     input logic prm_valid,
+    input logic prm_ready,
+    input logic [SESSION_W-1:0] prm_session,
+    input logic [`MTOE_PRM_ADDR_W-1:0] prm_addr,
+    input logic [31:0] prm_data,
     input logic prm_stored,
     input logic prm_push_ready,
     input logic prm_pend,
@@ -25,9 +29,14 @@ module mtoe_tx_tmpl_chk #(
   endclocking
   default disable iff (rst);
 
-  // A parameter write is never lost
+  // A parameter write waits unchanged for room, so none is lost
+  a_prm_held :
+  assert property (prm_valid && !prm_ready |=> prm_valid && $stable(
+      {prm_session, prm_addr, prm_data}
+  ));
+
   a_prm_room :
-  assert property (prm_valid && prm_stored |-> prm_push_ready);
+  assert property (prm_valid && prm_ready && prm_stored |-> prm_push_ready);
 
   // One user of the RAM port per cycle, frame reads first
   a_port_one :
@@ -51,6 +60,10 @@ bind mtoe_tx_tmpl mtoe_tx_tmpl_chk #(
     .clk           (clk),
     .rst           (rst),
     .prm_valid     (prm_valid),
+    .prm_ready     (prm_ready),
+    .prm_session   (prm_session),
+    .prm_addr      (prm_addr),
+    .prm_data      (prm_data),
     .prm_stored    (prm_stored),
     .prm_push_ready(prm_push_ready),
     .prm_pend      (prm_pend),

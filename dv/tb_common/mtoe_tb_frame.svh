@@ -182,6 +182,7 @@
     prm_session = SESSION_W'(s);
     prm_addr    = `MTOE_PRM_ADDR_W'((offset - `MTOE_REG_SESSION) >> 2);
     prm_data    = value;
+    while (!prm_ready) @(negedge clk);
     @(negedge clk);
     prm_valid = 0;
   endtask

@@ -53,6 +53,7 @@ module tb;
   wire [15:0] cfg_chack_limit;
 
   wire prm_valid;
+  wire prm_ready;
   wire [SESSION_W-1:0] prm_session;
   wire [`MTOE_PRM_ADDR_W-1:0] prm_addr;
   wire [31:0] prm_data;
@@ -129,6 +130,7 @@ module tb;
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_chack_limit(cfg_chack_limit),
       .prm_valid      (prm_valid),
+      .prm_ready      (prm_ready),
       .prm_session    (prm_session),
       .prm_addr       (prm_addr),
       .prm_data       (prm_data),
@@ -356,9 +358,29 @@ module tb;
   } prm_t;
 
   prm_t prm_seen[$];
+  int prm_stalls = 0;
 
   always @(posedge clk) begin
-    if (!rst && prm_valid) prm_seen.push_back('{prm_session, prm_addr, prm_data});
+    if (!rst && prm_valid && prm_ready) prm_seen.push_back('{prm_session, prm_addr, prm_data});
+    if (!rst && prm_valid && !prm_ready) prm_stalls++;
+  end
+
+  // Template write queue model: PRM_QUEUE entries, one drained in a free
+  // cycle, and a free cycle comes once in prm_drain_odds
+  localparam int PRM_QUEUE = 16;
+  int prm_queue_count = 0;
+  int prm_drain_odds = 1;
+  bit prm_hold = 0;
+
+  assign prm_ready = !prm_hold && prm_queue_count < PRM_QUEUE;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prm_queue_count <= 0;
+    end else begin
+      prm_queue_count <= prm_queue_count + int'(prm_valid && prm_ready)
+          - int'(prm_queue_count > 0 && ($urandom % prm_drain_odds) == 0);
+    end
   end
 
   // Connection manager model: takes a command after a random delay and ends
@@ -668,6 +690,7 @@ module tb;
       logic [3:0] strb;
       ready_odds = 1 + $urandom % 3;
       valid_gap = $urandom % 4;
+      prm_drain_odds = 1 + $urandom % 16;
       i = $urandom % regs.size();
       value = $urandom;
       strb = $urandom;
@@ -690,6 +713,74 @@ module tb;
       check_cfg("random");
     end
     check(prm_seen.size() == 0, "parameter bus pulse without a write");
+
+    // A long burst of parameter writes against a queue that drains once in
+    // eight cycles: every write reaches the bus once, in order, before its B
+    prm_drain_odds = 8;
+    ready_odds = 1;
+    valid_gap = 0;
+    prm_stalls = 0;
+    prm_seen.delete();
+    begin
+      prm_t sent[$];
+      for (int n = 0; n < 400; n++) begin
+        logic [11:0] target;
+        logic [31:0] value;
+        if (n % 50 == 0) write_reg(12'h100, 32'($urandom % SESSIONS), 4'hF);
+        target = 12'h104 + 12'(4 * ($urandom % 12));
+        value  = $urandom;
+        write_reg(target, value, 4'hF);
+        sent.push_back('{int'(model[12'h100]), int'((target - 12'h100) / 4), model[target]});
+        check(prm_seen.size() == sent.size(), $sformatf(
+              "burst write %0d answered before the parameter bus took it", n));
+      end
+      foreach (sent[k]) begin
+        if (k >= prm_seen.size()) break;
+        check(prm_seen[k] == sent[k], $sformatf(
+              "burst write %0d: session %0d addr %0d data %h, expected %0d %0d %h",
+              k,
+              prm_seen[k].session,
+              prm_seen[k].addr,
+              prm_seen[k].data,
+              sent[k].session,
+              sent[k].addr,
+              sent[k].data
+              ));
+      end
+      check(prm_seen.size() == sent.size(), $sformatf(
+            "%0d parameter writes on the bus, %0d sent", prm_seen.size(), sent.size()));
+      check(prm_stalls > 1000, $sformatf("burst held the parameter bus only %0d cycles", prm_stalls
+            ));
+    end
+    prm_seen.delete();
+    read_all("after parameter burst");
+
+    // A parameter write held by the template is lost with a reset, and
+    // neither it nor its B survives
+    prm_hold = 1;
+    awvalid = 1'b1;
+    awaddr = 12'h10C;
+    wvalid = 1'b1;
+    wdata = 32'h1234_5678;
+    wstrb = 4'hF;
+    bready = 1'b1;
+    step();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    step(20);
+    check(prm_valid && !bvalid, "parameter write not held while the template has no room");
+    check(!awready, "write channel open while a parameter write is held");
+    rst = 1'b1;
+    step(2);
+    check(!prm_valid && !bvalid, "held parameter write survives reset");
+    rst = 1'b0;
+    prm_hold = 0;
+    bready = 1'b0;
+    prm_seen.delete();
+    model_reset();
+    model[12'h048] = 1000;
+    read_all("after reset with a held parameter write");
+    check_cfg("after reset with a held parameter write");
 
     // Unmapped addresses answer SLVERR and change nothing
     foreach (unmapped[k]) begin
@@ -800,7 +891,7 @@ module tb;
     step(200);
     u_stats.u_ram.g_col[0].g_rf128.u_macro.mem[0] = 64'h0000_0004_FFFF_FFF0;
     rx_frames = 64'h0000_0004_FFFF_FFF0;
-    count_on  = 1;
+    count_on = 1;
     fork
       begin
         axi_read(12'h480, data, resp);

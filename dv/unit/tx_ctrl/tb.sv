@@ -38,6 +38,7 @@ module tb;
   // DUT signals
   logic [`MTOE_MAC_W-1:0] cfg_mac_addr = 48'h02_00_5E_10_20_30;
   logic prm_valid = 0;
+  logic prm_ready;
   logic [SESSION_W-1:0] prm_session = 0;
   logic [`MTOE_PRM_ADDR_W-1:0] prm_addr = 0;
   logic [31:0] prm_data = 0;
@@ -173,6 +174,7 @@ module tb;
       .rst         (rst),
       .cfg_mac_addr(cfg_mac_addr),
       .prm_valid   (prm_valid),
+      .prm_ready   (prm_ready),
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
@@ -482,6 +484,47 @@ module tb;
   int reads = 0;
 
   always @(posedge clk) if (rr_req_valid && rr_req_ready) reads <= reads + 1;
+
+  // Parameter words as the template RAM is written
+  typedef struct {
+    int session;
+    int index;
+    logic [63:0] data;
+  } prm_word_t;
+
+  prm_word_t prm_sent[$];
+  prm_word_t prm_landed[$];
+  bit prm_watch = 0;
+  int prm_stalls = 0;
+
+  always @(posedge clk) begin
+    if (!rst && prm_watch && u_tx_tmpl.prm_drain) begin
+      if (u_tx_tmpl.ram_addr[5:3] != 3'b011) begin
+        error($sformatf("parameter write to template word %0d", u_tx_tmpl.ram_addr[5:0]));
+      end
+      prm_landed.push_back('{int'(u_tx_tmpl.ram_addr[10:6]), int'(u_tx_tmpl.ram_addr[2:0]),
+                           u_tx_tmpl.ram_wdata});
+    end
+    if (!rst && prm_watch && prm_valid && !prm_ready) prm_stalls++;
+  end
+
+  // One parameter write per cycle whenever the template has room
+  task automatic prm_burst(int count);
+    @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      int s = 9 + n % 3;
+      int index = $urandom % 8;
+      logic [31:0] value = $urandom;
+      prm_valid   = 1;
+      prm_session = SESSION_W'(s);
+      prm_addr    = `MTOE_PRM_ADDR_W'((`MTOE_REG_PEER_MAC_LO - `MTOE_REG_SESSION) / 4 + index);
+      prm_data    = value;
+      prm_sent.push_back('{s, index, {32'd0, value}});
+      while (!prm_ready) @(negedge clk);
+      @(negedge clk);
+    end
+    prm_valid = 0;
+  endtask
 
   // Stimulus helpers
   task automatic ctl(int s, int kind, logic [31:0] seq = 0);
@@ -982,6 +1025,56 @@ module tb;
     connect(5);
     check_ctl(5, `MTOE_CTL_ACK, 0, "ACK s5");
     for (int t = 0; t < 4; t++) check_order(5, t, 1, $sformatf("s5 order type %0d", t));
+
+    // A long burst of parameter writes while orders stream back to back into
+    // a MAC that takes every beat: every write lands once and in order
+    mac_mode  = MODE_FULL;
+    prm_watch = 1;
+    begin
+      bit burst_done = 0;
+      int burst_orders = 0;
+      fork
+        begin
+          prm_burst(600);
+          burst_done = 1;
+        end
+        begin
+          while (!burst_done) begin
+            check_order(burst_orders % TEST_SESSIONS, burst_orders % 2, 1, $sformatf(
+                        "order %0d during parameter burst", burst_orders));
+            burst_orders++;
+          end
+        end
+      join
+      while (u_tx_tmpl.prm_pend) @(negedge clk);
+      tick(2);
+      prm_watch = 0;
+      if (prm_landed.size() != prm_sent.size()) begin
+        error($sformatf(
+              "%0d of %0d parameter writes reached the template RAM",
+              prm_landed.size(),
+              prm_sent.size()
+              ));
+      end
+      foreach (prm_sent[k]) begin
+        if (k < prm_landed.size() && prm_landed[k] != prm_sent[k]) begin
+          error($sformatf(
+                "parameter write %0d landed as s%0d word %0d %h, sent s%0d word %0d %h",
+                k,
+                prm_landed[k].session,
+                prm_landed[k].index,
+                prm_landed[k].data,
+                prm_sent[k].session,
+                prm_sent[k].index,
+                prm_sent[k].data
+                ));
+          break;
+        end
+      end
+      if (prm_stalls < 100) error($sformatf("the burst was held for only %0d cycles", prm_stalls));
+      $display("parameter burst: %0d writes, %0d orders, held %0d cycles", prm_sent.size(),
+               burst_orders, prm_stalls);
+    end
 
     // Duplicate ACKs are owed one frame each
     begin

@@ -68,6 +68,7 @@ module tb;
   // Parameters, templates, open
   logic [`MTOE_MAC_W-1:0] cfg_mac_addr = 48'h02_00_5E_10_20_30;
   logic prm_valid = 0;
+  logic prm_ready;
   logic [SESSION_W-1:0] prm_session = 0;
   logic [`MTOE_PRM_ADDR_W-1:0] prm_addr = 0;
   logic [31:0] prm_data = 0;
@@ -235,7 +236,7 @@ module tb;
       .m_result_code    (m_result_code),
       .m_result_seq     (m_result_seq),
       .order_ready      (order_ready),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_valid && prm_ready),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -286,6 +287,7 @@ module tb;
       .rst         (rst),
       .cfg_mac_addr(cfg_mac_addr),
       .prm_valid   (prm_valid),
+      .prm_ready   (prm_ready),
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
@@ -433,8 +435,8 @@ module tb;
 
   // What the frame engine owns, as the testbench expects it
   logic [31:0] m_snd_nxt[SESSIONS];
-  logic [15:0] m_ip_id[SESSIONS];
-  logic [3:0] m_shift[SESSIONS];
+  logic [15:0] m_ip_id  [SESSIONS];
+  logic [ 3:0] m_shift  [SESSIONS];
 
   `include "mtoe_tb_pace.svh"
   `include "mtoe_tb_frame.svh"
@@ -447,8 +449,21 @@ module tb;
   // Order and request frames of an established session
   function automatic bytes_t session_frame(int s, logic [7:0] flags, logic [31:0] seq,
                                            logic [15:0] ip_id, input bytes_t pay);
-    return build_frame(s, 0, flags, seq, st_rcv_nxt[s], window_of(s, 0), ip_id, p_req_ts[s], ts_now,
-                       st_ts_recent[s], pay);
+    return build_frame(
+        s,
+        0,
+        flags,
+        seq,
+        st_rcv_nxt[s],
+        window_of(
+            s, 0
+        ),
+        ip_id,
+        p_req_ts[s],
+        ts_now,
+        st_ts_recent[s],
+        pay
+    );
   endfunction
 
   // 10 Gb/s MAC
@@ -1191,7 +1206,9 @@ module tb;
     if (ord.session != 0) error($sformatf("run %0d: frame after the cut is not the order", run));
     else if (ord.first != retry.last + 1)
       error($sformatf(
-            "run %0d: order beat 0 %0d cycles after the cut beat was taken", run, ord.first - retry.last
+            "run %0d: order beat 0 %0d cycles after the cut beat was taken",
+            run,
+            ord.first - retry.last
             ));
 
     // The attempt after the cut goes out whole
