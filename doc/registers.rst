@@ -522,9 +522,14 @@ code, [55:48] session, [47:32] aux, [31:0] data. A CMD_REFUSED record (code
 6) has aux = {8'b0, opcode, refusal code} and the command's data word
 (ISN or receive window, otherwise zero) in data.
 
-Each source of records has a four-entry queue in front of a 16-entry stream
-queue that takes one record a cycle. No source is ever stalled. A record
-whose source queue is full is dropped and counted in ``EXC_DROPPED``. This
-happens when the host holds the stream off until the stream queue is full,
-or when one source sends a record every cycle for long enough while the
-others are also busy.
+The records of one cycle enter an eight-entry arrival queue together, in
+source order (session engine, speculative controller, connection manager),
+and move one a cycle into a 128-entry stream queue. The stream therefore
+keeps the order in which records were raised, and up to 138 records can
+wait for the host (128 queued, 8 arriving and 2 in the output stages). No
+source is ever stalled. A record that finds the arrival queue full is
+dropped and counted in ``EXC_DROPPED``, and of records raised together the
+later ones in source order are dropped first. This happens when the host
+holds the stream off until both queues are full, or when records arrive
+faster than one a cycle for long enough to fill the arrival queue. A reset
+empties both queues.

@@ -1,13 +1,14 @@
 // Exception stream rules at mtoe_exc
 module mtoe_exc_chk (
-    input logic        clk,
-    input logic        rst,
-    input logic [ 2:0] src_valid,
-    input logic [ 2:0] src_ready,
-    input logic [63:0] m_exc_tdata,
-    input logic        m_exc_tvalid,
-    input logic        m_exc_tready,
-    input logic [31:0] exc_dropped
+    input logic         clk,
+    input logic         rst,
+    input logic [  2:0] src_valid,
+    input logic [  2:0] src_ready,
+    input logic [191:0] src_data,
+    input logic [ 63:0] m_exc_tdata,
+    input logic         m_exc_tvalid,
+    input logic         m_exc_tready,
+    input logic [ 31:0] exc_dropped
 );
 
   // Every record is queued or counted as dropped, and no source waits
@@ -31,6 +32,24 @@ module mtoe_exc_chk (
     m_exc_tvalid && !m_exc_tready |=> m_exc_tvalid && $stable(
       m_exc_tdata
   ));
+
+  // Records come out once each, in arrival order and, within a cycle, in
+  // source order
+  logic [63:0] queued[$];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      queued.delete();
+    end else begin
+      if (m_exc_tvalid && m_exc_tready) begin
+        a_stream_order : assert (queued.size() > 0 && queued[0] == m_exc_tdata);
+        if (queued.size() > 0) void'(queued.pop_front());
+      end
+      for (int source = 0; source < 3; source++) begin
+        if (src_valid[source] && src_ready[source]) queued.push_back(src_data[source*64+:64]);
+      end
+    end
+  end
 
   // The first clock edge after power-up has no defined past
   logic started = 1'b0;

@@ -305,15 +305,33 @@ module tb;
 
   // Exception scoreboard: the records of each source come out in order,
   // and every record that does not come out is counted as dropped
+  // When nothing is dropped, a record never passes one raised by a higher
+  // source in the same or an earlier cycle
   logic [63:0] sent_q[3][$];
+  longint sent_cycle[3][$];
   int out_count = 0;
   int sent_count = 0;
+  bit priority_check = 0;
 
   always @(posedge clk) begin
-    if (!rst) begin
-      if (exc_tcp_valid) sent_q[0].push_back(exc_tcp_data);
-      if (exc_spec_valid) sent_q[1].push_back(exc_spec_data);
-      if (exc_conn_valid) sent_q[2].push_back(exc_conn_data);
+    if (rst) begin
+      foreach (sent_q[i]) begin
+        sent_q[i].delete();
+        sent_cycle[i].delete();
+      end
+    end else begin
+      if (exc_tcp_valid) begin
+        sent_q[0].push_back(exc_tcp_data);
+        sent_cycle[0].push_back(cycle);
+      end
+      if (exc_spec_valid) begin
+        sent_q[1].push_back(exc_spec_data);
+        sent_cycle[1].push_back(cycle);
+      end
+      if (exc_conn_valid) begin
+        sent_q[2].push_back(exc_conn_data);
+        sent_cycle[2].push_back(cycle);
+      end
       sent_count <= sent_count + int'(exc_tcp_valid) + int'(exc_spec_valid) + int'(exc_conn_valid);
       if (m_exc_tvalid && m_exc_tready) begin
         int src;
@@ -322,8 +340,21 @@ module tb;
         src   = (m_exc_tdata[63:56] == `MTOE_EXC_CMD_REFUSED) ? 2 : int'(m_exc_tdata[32]);
         found = 0;
         while (sent_q[src].size() > 0 && !found) begin
-          if (sent_q[src][0] == m_exc_tdata) found = 1;
+          if (sent_q[src][0] == m_exc_tdata) begin
+            found = 1;
+            if (priority_check) begin
+              for (int higher = 0; higher < src; higher++) begin
+                checks++;
+                if (sent_cycle[higher].size() > 0 && sent_cycle[higher][0] <= sent_cycle[src][0]) begin
+                  fail($sformatf(
+                       "exception %h passed %h of a higher source", m_exc_tdata, sent_q[higher][0]
+                       ));
+                end
+              end
+            end
+          end
           void'(sent_q[src].pop_front());
+          void'(sent_cycle[src].pop_front());
         end
         checks++;
         if (!found) fail($sformatf("exception %h out of order or never sent", m_exc_tdata));
@@ -336,6 +367,9 @@ module tb;
     $display("FAIL watchdog after %0d cycles", cycle);
     $finish;
   end
+
+  localparam int EXC_CAPACITY = 138;
+  int stall_base = 0;
 
   logic [63:0] refused_record;
   bit refused_seen;
@@ -488,6 +522,7 @@ module tb;
     trace.delete();
 
     // Exception stream: sparse records are never dropped
+    priority_check = 1;
     for (int n = 0; n < 2000; n++) begin
       exc_tcp_valid  = ($urandom % 4) == 0;
       exc_tcp_data   = {8'd1, 8'(n), 15'd0, 1'b0, 32'(n)};
@@ -502,9 +537,12 @@ module tb;
     step(40);
     check(exc_dropped == 0, $sformatf("%0d records dropped with the stream flowing", exc_dropped));
     check(out_count == sent_count, $sformatf("%0d records out of %0d", out_count, sent_count));
+    priority_check = 0;
 
-    // Host stalls: the stream fills, later records are dropped and counted
+    // Host stalls: the stream fills, later records are dropped and counted.
+    // Exactly EXC_CAPACITY records wait for the host.
     m_exc_tready = 1'b0;
+    stall_base = out_count;
     for (int n = 0; n < 200; n++) begin
       exc_tcp_valid  = ($urandom % 2) == 0;
       exc_tcp_data   = {8'd1, 8'(n), 15'd0, 1'b0, 32'(n + 5000)};
@@ -515,10 +553,33 @@ module tb;
     exc_tcp_valid  = 1'b0;
     exc_spec_valid = 1'b0;
     m_exc_tready   = 1'b1;
-    step(60);
+    step(EXC_CAPACITY + 20);
     check(exc_dropped > 0, "nothing dropped while the host stalled");
     check(out_count + exc_dropped == sent_count, $sformatf(
           "%0d out and %0d dropped of %0d", out_count, exc_dropped, sent_count));
+    check(out_count - stall_base == EXC_CAPACITY, $sformatf(
+          "%0d records kept through the stall, expected %0d", out_count - stall_base, EXC_CAPACITY
+          ));
+
+    // A reset empties the queue: records held by a stalled host never come out
+    m_exc_tready = 1'b0;
+    for (int n = 0; n < 60; n++) begin
+      exc_tcp_valid  = 1'b1;
+      exc_tcp_data   = {8'd1, 8'(n), 15'd0, 1'b0, 32'(n + 9000)};
+      exc_spec_valid = n % 3 == 0;
+      exc_spec_data  = {8'd4, 8'(n), 15'd0, 1'b1, 32'(n + 9000)};
+      step();
+    end
+    exc_tcp_valid = 1'b0;
+    exc_spec_valid = 1'b0;
+    stall_base = out_count;
+    rst = 1'b1;
+    step(2);
+    rst = 1'b0;
+    m_exc_tready = 1'b1;
+    step(40);
+    check(out_count == stall_base && exc_dropped == 0, $sformatf(
+          "%0d records out and %0d dropped after a reset", out_count - stall_base, exc_dropped));
 
     // Reset in the middle of an OPEN, with templates ready and a close
     // pending; a command in the first cycle after reset is taken
