@@ -263,8 +263,8 @@ status, so a known failure can stay in the suite.
      - TX_KIND, TX_FRAMES, RX_FRAMES, RX_DELIVERED and RESULT against the
        frames and results seen at the ports (exactly three DUPACK and one
        CHALLENGE), and the high half of TX_FRAMES reading the copy taken
-       by the low read. With ``m_exc_tready`` held low, 40 refused
-       commands must end as records held plus EXC_DROPPED, at least 20
+       by the low read. With ``m_exc_tready`` held low, 160 refused
+       commands must end as records held plus EXC_DROPPED, at least 138
        held, while an order and peer data still pass. WINDOW with its
        update frame, BUILD, the refusals OPCODE, STATE, NO_KEY, DUPLICATE
        and BUSY (written during OPEN), SLVERR for unmapped and unaligned
@@ -483,10 +483,10 @@ Measured targets
      - Challenge ACKs for bursts of 12, 12 and 3 RSTs.
      - 5, 5, 3
    * - Exception queues
-     - at least 20 held
+     - at least 138 held
      - ``host_misc``
-     - Records delivered after release and EXC_DROPPED, of 40 raised.
-     - 20 held, 20 dropped
+     - Records delivered after release and EXC_DROPPED, of 160 raised.
+     - 138 held, 22 dropped
    * - Reclaim
      - none given
      - ``page_limits``

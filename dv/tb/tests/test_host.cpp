@@ -131,7 +131,7 @@ static void host_misc(Bench& bench) {
 
   // Exception stream held off until the queues fill
   bench.host.exc_ready_permille = 0;
-  const int refusals = 40;
+  const int refusals = 160;
   for (int k = 0; k < refusals; k++) bench.command(0, reg::kCmdOpen);
   const Bench::PendingOrder& held_order = run_order(bench, make_order(bench, 0, 0, 3));
   if (held_order.predicted.result != kSent) bench.fail("order with the exception stream held ended %s",
@@ -142,12 +142,12 @@ static void host_misc(Bench& bench) {
   uint32_t dropped = bench.host.read(reg::kExcDropped);
   size_t before = bench.host.exceptions.size();
   bench.host.exc_ready_permille = 1000;
-  bench.run(200);
+  bench.run(400);
   size_t drained = bench.host.exceptions.size() - before;
   printf("MEASURE exception_queue: %zu records held, %u dropped of %d\n", drained, dropped, refusals);
   if (drained + dropped != (size_t)refusals)
     bench.fail("%zu records delivered and %u dropped, %d were raised", drained, dropped, refusals);
-  if (drained < 20) bench.fail("only %zu records held, the queues hold 4 + 16", drained);
+  if (drained < 138) bench.fail("only %zu records held, the queues hold 138", drained);
   bench.expected_exceptions[reg::kExcCmdRefused] -= (int)dropped;
 
   // WINDOW sends a window update with the new receive window
