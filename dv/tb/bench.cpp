@@ -411,9 +411,17 @@ void Bench::on_tx_frame(const MacTx::TxFrame& raw) {
       std::string error = parse_frame(raw.bytes, f);
       if (error.empty()) {
         if (f.seq != o.predicted.seq) fail("order frame SEQ %u, model %u", f.seq, o.predicted.seq);
-        if (f.payload != o.predicted.payload)
-          fail("order frame payload differs from the committed bytes\n  got   %s\n  model %s",
-               hex_dump(f.payload).c_str(), hex_dump(o.predicted.payload).c_str());
+        if (f.payload != o.predicted.payload) {
+          size_t at = 0;
+          while (at < f.payload.size() && at < o.predicted.payload.size() &&
+                 f.payload[at] == o.predicted.payload[at])
+            at++;
+          fail("order frame payload differs from the committed bytes from byte %zu\n  got   %s\n  model %s", at,
+               hex_dump(Bytes(f.payload.begin() + std::min(at, f.payload.size()), f.payload.end())).c_str(),
+               hex_dump(Bytes(o.predicted.payload.begin() + std::min(at, o.predicted.payload.size()),
+                              o.predicted.payload.end()))
+                   .c_str());
+        }
       }
     }
   }
@@ -469,25 +477,32 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
   if (last_ip_id_[s] < 0 && f.ip_id != 0) fail("session %d: first IP ID after OPEN is %u", s, f.ip_id);
   last_ip_id_[s] = f.ip_id;
 
-  // SYN
+  // SYN, and the SYN-ACK of a simultaneous open, which answers the peer's options
   if (syn) {
-    if (f.flags & kAck) fail("session %d: engine sent SYN-ACK, only active open exists", s);
-    if (m.state != kSynSent) fail("session %d: SYN in state %s", s, state_name(m.state));
+    bool synack = f.flags & kAck;
+    bool want_ws = synack ? m.ws_on : c.want_wscale;
+    bool want_ts = synack ? m.ts_on : c.want_ts;
+    if (m.state != (synack ? kSynReceived : kSynSent))
+      fail("session %d: %s in state %s", s, synack ? "SYN-ACK" : "SYN", state_name(m.state));
     if (f.seq != m.iss) fail("session %d: SYN SEQ %u, ISN %u", s, f.seq, m.iss);
+    if (synack && f.ack != m.rcv_nxt)
+      fail("session %d: SYN-ACK acknowledges %u, the peer's ISN + 1 is %u", s, f.ack, m.rcv_nxt);
+    if (synack && want_ts && f.options.tsecr != m.ts_recent)
+      fail("session %d: SYN-ACK TSecr %u, the peer's TSval %u", s, f.options.tsecr, m.ts_recent);
     if (!f.options.has_mss || f.options.mss != c.mss)
       fail("session %d: SYN MSS option %s %u, configured %u", s,
            f.options.has_mss ? "" : "missing", f.options.mss, c.mss);
-    if (f.options.has_wscale != c.want_wscale || (c.want_wscale && f.options.wscale != c.wscale))
+    if (f.options.has_wscale != want_ws || (want_ws && f.options.wscale != c.wscale))
       fail("session %d: SYN window scale option wrong", s);
-    if (f.options.has_ts != c.want_ts) fail("session %d: SYN timestamp option wrong", s);
+    if (f.options.has_ts != want_ts) fail("session %d: SYN timestamp option wrong", s);
     Bytes layout;
-    if (c.want_ts) layout.insert(layout.end(), {1, 1, 8, 10});
+    if (want_ts) layout.insert(layout.end(), {1, 1, 8, 10});
     size_t ts_at = layout.size();
-    if (c.want_ts) layout.resize(layout.size() + 8);
+    if (want_ts) layout.resize(layout.size() + 8);
     layout.insert(layout.end(), {2, 4, (uint8_t)(c.mss >> 8), (uint8_t)c.mss});
-    if (c.want_wscale) layout.insert(layout.end(), {1, 3, 3, c.wscale});
+    if (want_ws) layout.insert(layout.end(), {1, 3, 3, c.wscale});
     Bytes got = f.raw_options;
-    if (got.size() == layout.size() && c.want_ts)
+    if (got.size() == layout.size() && want_ts)
       std::copy(layout.begin() + ts_at, layout.begin() + ts_at + 8, got.begin() + ts_at);
     if (got != layout)
       fail("session %d: SYN options %s, expected NOP NOP TS, MSS, NOP WS layout %s", s,
@@ -529,8 +544,19 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
     return;
   }
   if (!(f.flags & kAck)) fail("session %d: frame without ACK: %s", s, flags_text(f.flags).c_str());
-  uint32_t window = std::min<uint32_t>(65535, c.rcv_wnd >> m.rcv_shift);
-  if (f.window != window) fail("session %d: window %u, expected %u", s, f.window, window);
+  // The window is judged against every right edge the model had while RCV.NXT was this ACK
+  bool ack_known = false, window_ok = false;
+  uint32_t window = 0;
+  for (auto& [nxt, lim] : m.edges) {
+    if (nxt != f.ack) continue;
+    ack_known = true;
+    window = std::min<uint32_t>(65535, (lim - nxt) >> m.rcv_shift);
+    if (f.window == window) window_ok = true;
+  }
+  if (!ack_known)
+    fail("session %d: ACK %u was never the model's RCV.NXT (now %u)", s, f.ack, m.rcv_nxt);
+  else if (!window_ok)
+    fail("session %d: window %u at ACK %u, expected %u", s, f.window, f.ack, window);
   if (seq_gt(f.ack, m.rcv_nxt))
     fail("session %d: ACK %u beyond the model's RCV.NXT %u", s, f.ack, m.rcv_nxt);
   if (check_ack_monotonic && ack_seen_[s] && seq_lt(f.ack, last_ack_sent_[s]))
@@ -551,12 +577,32 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
           return;
         }
     }
-    if (!match) {
-      fail("session %d: data frame SEQ %u len %zu matches no unacknowledged segment", s, f.seq,
-           f.payload.size());
+    // A retransmission decided just before an ACK moved SND.UNA can still send the segment that
+    // ACK covered. Its bytes were checked above.
+    uint32_t end = f.seq + (uint32_t)f.payload.size();
+    if (!match && seq_le(end, m.snd_una) && seq_ge(f.seq, old_snd_una_[s]) &&
+        cycle_of_frame <= snd_una_moved_[s] + kStaleRetransmitCycles) {
+      stale_retransmissions++;
+      note("session %d: retransmission of SEQ %u acknowledged %lld cycles before its first beat", s, f.seq,
+           (long long)(cycle_of_frame - snd_una_moved_[s]));
       return;
     }
-    if (match->data != f.payload) fail("session %d: retransmission of SEQ %u differs", s, f.seq);
+    if (!match) {
+      fail("session %d: data frame SEQ %u len %zu matches no unacknowledged segment (SND.UNA %u, before the last "
+           "ACK %u, which entered %lld cycles before the first beat)",
+           s, f.seq, f.payload.size(), m.snd_una, old_snd_una_[s], (long long)(cycle_of_frame - snd_una_moved_[s]));
+      return;
+    }
+    // Every byte against the committed stream at its SEQ, which may wrap past 2^32
+    for (size_t i = 0; i < f.payload.size(); i++) {
+      uint32_t at = f.seq + (uint32_t)i;
+      int committed = m.committed_at(at);
+      if (committed != f.payload[i]) {
+        fail("session %d: retransmitted byte at SEQ %u is 0x%02x, committed %s0x%02x", s, at,
+             f.payload[i], committed < 0 ? "nothing, not " : "", committed & 0xff);
+        break;
+      }
+    }
     for (const Segment& segment : m.segments) {
       if (seq_gt(segment.seq + segment.len, m.snd_una)) {
         if (&segment != match)
