@@ -1,16 +1,17 @@
 # OpenROAD-flow-scripts design config for mtoe_top on ASAP7
 #
-# MTOE_SIZE=full builds the product size (32 sessions, 1,024 pages) and is
-# what make synth times. MTOE_SIZE=small is the reduced layout configuration
-# (8 sessions, 256 pages) used by make pnr, from the same RTL and SDC.
+# MTOE_UNIT picks the module (mtoe_$(MTOE_UNIT)) and MTOE_SIZE picks full
+# (32 sessions, 1,024 pages) or small (8 sessions, 256 pages).
 
 ifeq ($(origin MTOE_HOME),undefined)
 MTOE_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 endif
 MTOE_SIZE ?= full
 
-export PLATFORM    = asap7
-export DESIGN_NAME = mtoe_top
+MTOE_UNIT ?= top
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = mtoe_$(MTOE_UNIT)
 export DESIGN_NICKNAME = mtoe
 
 # Sources
@@ -19,11 +20,28 @@ export VERILOG_INCLUDE_DIRS = $(MTOE_HOME)/rtl
 export VERILOG_DEFINES      = -D MTOE_USE_MACROS
 export SDC_FILE             = $(MTOE_HOME)/syn/constraint.sdc
 
+# Reduced size
+# Each unit takes only the size parameters it declares.
+MTOE_SMALL_SESSIONS = SESSIONS 8 SESSION_W 3
+MTOE_SMALL_PAGES    = PAGES 256 PAGE_W 8
+
+MTOE_SMALL_PARAMS_top       = $(MTOE_SMALL_SESSIONS) $(MTOE_SMALL_PAGES)
+MTOE_SMALL_PARAMS_rtx_buf   = $(MTOE_SMALL_SESSIONS) $(MTOE_SMALL_PAGES)
+MTOE_SMALL_PARAMS_regs      = $(MTOE_SMALL_SESSIONS) PAGE_W 8
+MTOE_SMALL_PARAMS_tx_spec   = $(MTOE_SMALL_SESSIONS) PAGE_W 8
+MTOE_SMALL_PARAMS_rx_parse  = SESSION_W 3
+MTOE_SMALL_PARAMS_conn_mgr  = $(MTOE_SMALL_SESSIONS)
+MTOE_SMALL_PARAMS_rx_lookup = $(MTOE_SMALL_SESSIONS)
+MTOE_SMALL_PARAMS_rx_deliver = $(MTOE_SMALL_SESSIONS)
+MTOE_SMALL_PARAMS_rx_tcp    = $(MTOE_SMALL_SESSIONS)
+MTOE_SMALL_PARAMS_timers    = $(MTOE_SMALL_SESSIONS)
+MTOE_SMALL_PARAMS_tx_tmpl   = $(MTOE_SMALL_SESSIONS)
+MTOE_SMALL_PARAMS_tx_arb    = $(MTOE_SMALL_SESSIONS)
+MTOE_SMALL_PARAMS_tx_frame  = $(MTOE_SMALL_SESSIONS)
+
+export FLOW_VARIANT = $(MTOE_UNIT)_$(MTOE_SIZE)
 ifeq ($(MTOE_SIZE),small)
-export FLOW_VARIANT       = small
-export VERILOG_TOP_PARAMS = SESSIONS 8 SESSION_W 3 PAGES 256 PAGE_W 8
-else
-export FLOW_VARIANT       = full
+export VERILOG_TOP_PARAMS = $(MTOE_SMALL_PARAMS_$(MTOE_UNIT))
 endif
 
 # Synthesis
@@ -32,6 +50,18 @@ export SYNTH_HDL_FRONTEND = slang
 # of a state register, and the receive session select takes the 32-bit
 # lookup match vector, so fsm_extract never finishes.
 export SYNTH_ARGS        ?= -noabc -nofsm
+
+# Unit hierarchy
+# MTOE_HIER=1 keeps each unit of mtoe_top as its own module, so synthesis
+# reports cells by unit. The names are the ones slang gives a module for its
+# instance, and the high keep size stops every other module from being kept.
+MTOE_UNITS = regs stats exc conn_mgr rx_parse rx_lookup rx_deliver rx_tcp \
+             timers tx_spec rtx_buf tx_tmpl tx_arb tx_frame
+ifeq ($(MTOE_HIER),1)
+export SYNTH_HIERARCHICAL     = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_KEEP_MODULES     = $(foreach unit,$(MTOE_UNITS),mtoe_$(unit)$$mtoe_top.u_$(unit))
+endif
 
 # The platform's adder map places HAxp5 cells, which its own dont-use list
 # excludes, so adders keep the flow's Kogge-Stone mapping instead.

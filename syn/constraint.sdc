@@ -1,5 +1,4 @@
-# mtoe_top timing constraints, ASAP7 units (ps)
-current_design mtoe_top
+# Timing constraints for mtoe_top and each unit, ASAP7 units (ps)
 
 set clk_period 3000
 

@@ -1,12 +1,32 @@
 # Layout flow targets (OpenROAD-flow-scripts in $FLOW_HOME, ASAP7)
 
-SYN_BUILD  ?= $(BUILD)/syn
-PNR_STAGE  ?= finish
+SYN_BUILD ?= $(BUILD)/syn
 
-# Full size, synthesized and timed before placement
+# Units through layout, each as UNIT:SIZE. A unit runs at full size where it
+# stays under about 40,000 cells, and at 8 sessions and 256 pages otherwise.
+PNR_UNITS ?= rx_parse:full rx_lookup:full
+UNIT      ?=
+SIZE      ?= full
+
+.PHONY: synth pnr pnr-report
+
+# Full size, one module per unit, timed before placement
 synth:
-	syn/synth.sh full $(SYN_BUILD) synth
+	syn/synth.sh full $(SYN_BUILD)
 
-# Reduced size, 8 sessions and 256 pages, through the layout flow
+# Layout of every unit in PNR_UNITS, or of UNIT alone at SIZE
+ifeq ($(UNIT),)
 pnr:
-	syn/synth.sh small $(SYN_BUILD) $(PNR_STAGE)
+	@status=0; for entry in $(PNR_UNITS); do \
+	  syn/pnr.sh $${entry%%:*} $${entry##*:} $(SYN_BUILD) || status=1; \
+	done; \
+	syn/pnr_table.py $(foreach entry,$(PNR_UNITS),$(SYN_BUILD)/$(subst :,_,$(entry))) && [ $$status -eq 0 ]
+else
+pnr:
+	syn/pnr.sh $(UNIT) $(SIZE) $(SYN_BUILD)
+endif
+
+# Table of the layout results already in SYN_BUILD
+pnr-report:
+	syn/pnr_table.py $(foreach entry,$(PNR_UNITS),$(SYN_BUILD)/$(subst :,_,$(entry)))
+
