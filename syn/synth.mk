@@ -8,7 +8,7 @@ PNR_UNITS ?= rx_parse:full rx_lookup:full
 UNIT      ?=
 SIZE      ?= full
 
-.PHONY: synth pnr pnr-report
+.PHONY: synth pnr pnr-report gate
 
 # Full size, one module per unit, timed before placement
 synth:
@@ -30,3 +30,6 @@ endif
 pnr-report:
 	syn/pnr_table.py $(foreach entry,$(PNR_UNITS),$(SYN_BUILD)/$(subst :,_,$(entry)))
 
+# Gate-level check of the make synth netlist, outside CI
+gate:
+	JOBS=$(JOBS) syn/gate.sh full $(SYN_BUILD)
