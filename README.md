@@ -46,17 +46,30 @@ macro-mapped build. `test` builds and runs every unit testbench in
 checking both directions' pcap files). `elab` reads the whole design into
 Yosys and fails on any latch, loop, undriven or multiply driven net.
 
-Outside CI: `make model` runs the two Murphi models with rumur,
-`make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test, and
-`make synth` synthesizes the full-size design with OpenROAD-flow-scripts
-on ASAP7 (`syn/config.mk`, `syn/constraint.sdc`) and times the netlist
-with OpenSTA at the slow and fast corners, before placement. `make pnr`
-runs the same config at 8 sessions and 256 pages through the layout flow,
-and has been run through floorplan only (`doc/known_issues.rst`).
+Outside CI: `make model` runs the two Murphi models with rumur, and
+`make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test. The layout
+targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
+(`syn/config.mk`, `syn/constraint.sdc`):
+
+- `make synth` synthesizes the full-size design with each unit kept as its
+  own module, prints cells, flops and macros by unit, and times the
+  netlist with OpenSTA at the slow (WC) and fast (BC) corners before
+  placement, with each unit's worst path.
+- `make pnr` takes the units listed in `PNR_UNITS` (in `syn/synth.mk`)
+  through the whole layout flow, one at a time, and prints the result
+  table. `make pnr UNIT=rx_lookup SIZE=full` runs one unit, and
+  `make pnr-report` prints the table for the runs already made. The whole
+  engine is far beyond what the flow routes here, so layout is done by
+  unit: at full size where a unit stays under about 40,000 cells, and at
+  8 sessions and 256 pages otherwise.
+- `make gate` runs `e2e_basic` in the Verilator harness on the `make synth`
+  netlist with the flow's ASAP7 cell models and the macro models in
+  `dv/macros`, and checks in Icarus that every control output is known
+  after a reset from unknown state.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, tshark and scapy
 (Debian packages), rumur for the models, OpenROAD-flow-scripts for
-synthesis.
+synthesis and layout, and Icarus Verilog 13 for the gate-level reset check.
 
 ## Features
 
