@@ -17,8 +17,8 @@ fi
 work=$build/gate_$size
 mkdir -p "$work"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-models="$(ls "$cells"/asap7sc7p5t_*_RVT_*.v) $cells/empty.v"
-macros=$(sed "s|^|$root/|" "$root/dv/macros/macros.f")
+models="$(ls "$cells"/asap7sc7p5t_*_RVT_*.v | tr "\n" " ")$cells/empty.v"
+macros=$(sed "s|^|$root/|" "$root/dv/macros/macros.f" | tr "\n" " ")
 
 if [ "$size" = small ]; then
   params="-Preset_x_tb.SESSIONS=8 -Preset_x_tb.SESSION_W=3"
