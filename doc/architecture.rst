@@ -596,10 +596,9 @@ Parameters
      - 1,000
      - Microsecond ticks per TSval tick (register).
 
-The product is built only at 32 sessions and 1,024 pages. At that size the
-engine is about 100,000 cells and 40 macros, which is beyond what the
-layout flow routes whole, so layout runs the reduced configuration of 8
-sessions and 256 pages from the same config and SDC, and formal proofs
+The product is built only at 32 sessions and 1,024 pages. Layout takes the
+engine one unit at a time, at full size where a unit stays under about
+40,000 cells and at 8 sessions and 256 pages otherwise, and formal proofs
 run smaller still.
 
 Budgets
@@ -697,6 +696,142 @@ Clock
 
 No stage holds more than about two 32-bit add or compare levels, which is
 1.1 ns each at the ASAP7 slow corner against a 3.0 ns cycle.
+
+Synthesis and layout
+--------------------
+
+Both flows use OpenROAD-flow-scripts on ASAP7 with one config
+(``syn/config.mk``) and one SDC (``syn/constraint.sdc``). ``MTOE_UNIT``
+picks the module to build (``mtoe_top`` or one unit) and ``MTOE_SIZE``
+picks full or small, and together they name the flow variant, so runs of
+different units never share a results folder. The SDC gives every port of
+whichever module is built a maximum input and output delay of 600 ps (20%
+of the cycle, for the flops and wire outside the block) and a minimum of
+zero. Hold at the inputs is therefore checked against a change right after
+the edge, and the flow's hold repair fixes it. There are no timing
+exceptions.
+
+``make synth`` keeps each unit of ``mtoe_top`` as its own module, so Yosys
+counts cells by unit, and OpenSTA times the netlist before placement with
+an ideal clock and no wire load. The figures below are for the full-size
+design. Optimization stops at the unit boundaries, so the total can
+differ a little from a flat synthesis of the same RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 12 10 14 26
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+     - Worst setup slack at WC (levels)
+   * - ``mtoe_conn_mgr``
+     - 2,553
+     - 307
+     - 0
+     - 311
+     - +1816 ps (13)
+   * - ``mtoe_exc``
+     - 10,160
+     - 1,870
+     - 0
+     - 1,400
+     - +2143 ps (6)
+   * - ``mtoe_regs``
+     - 6,426
+     - 1,035
+     - 0
+     - 874
+     - +1626 ps (18)
+   * - ``mtoe_rtx_buf``
+     - 34,546
+     - 2,405
+     - 35
+     - 98,500
+     - +971 ps (35)
+   * - ``mtoe_rx_deliver``
+     - 24,335
+     - 3,161
+     - 0
+     - 3,140
+     - +1820 ps (23)
+   * - ``mtoe_rx_lookup``
+     - 21,239
+     - 3,236
+     - 0
+     - 3,360
+     - +1441 ps (21)
+   * - ``mtoe_rx_parse``
+     - 9,153
+     - 1,009
+     - 0
+     - 1,160
+     - +1338 ps (25)
+   * - ``mtoe_rx_tcp``
+     - 44,400
+     - 9,695
+     - 2
+     - 9,700
+     - +1611 ps (28)
+   * - ``mtoe_stats``
+     - 3,594
+     - 501
+     - 1
+     - 773
+     - +1582 ps (19)
+   * - ``mtoe_timers``
+     - 18,680
+     - 1,861
+     - 8
+     - 2,950
+     - +1232 ps (27)
+   * - ``mtoe_tx_arb``
+     - 7,641
+     - 605
+     - 1
+     - 1,010
+     - +993 ps (34)
+   * - ``mtoe_tx_frame``
+     - 32,024
+     - 2,421
+     - 1
+     - 3,680
+     - +812 ps (37)
+   * - ``mtoe_tx_spec``
+     - 49,981
+     - 4,532
+     - 1
+     - 6,330
+     - +909 ps (40)
+   * - ``mtoe_tx_tmpl``
+     - 7,155
+     - 1,213
+     - 2
+     - 7,690
+     - +895 ps (36)
+   * - Total
+     - 271,887
+     - 33,851
+     - 51
+     - 140,878
+     -
+
+The slack is for the worst path that ends in the unit, and the levels
+count the cells on it. Most transmit units end their worst path at the
+``s_start_session`` input, whose 600 ps input budget leaves the unit about
+2.4 ns for up to 40 levels. ``mtoe_rx_tcp`` (44,400 cells) and
+``mtoe_tx_spec`` (49,981 cells) are over the 40,000-cell limit, so
+``make pnr`` runs them at the reduced size.
+
+``make pnr`` takes the units listed in ``PNR_UNITS`` through placement,
+clock tree, routing and the flow's repairs with ``NUM_CORES=3``, then reads
+the routed design back with its extracted parasitics and reports the worst
+and total negative setup and hold slack at the WC and BC corners, the
+router's DRC count and any unrouted net. A unit passes with every net
+routed, no DRC violation and no negative slack at either corner. The
+measured figures are in the README.
 
 What the protocol models found
 ------------------------------

@@ -10,30 +10,41 @@ a unit testbench), so CI reports it without failing.
 Failing tests
 -------------
 
-None at present. Every unit testbench and every top-level test in
-``dv/tests/tests.txt`` passes.
+Every unit testbench and every top-level test in ``dv/tests/tests.txt``
+passes. One check outside CI fails:
+
+* The reset check of ``make gate`` fails. ``m_strat_tlast`` and
+  ``m_strat_tuser`` are unknown from the first cycle after reset until the
+  first beat on the strategy receive stream, while ``m_strat_tvalid`` is
+  low. ``mtoe_rx_deliver`` loads both registers every cycle from the head
+  of its beat FIFO, whose storage is not reset. The same result is seen on
+  the RTL in Icarus. On the full-size
+  netlist from ``make synth`` (271,887 cells) Icarus shows the same two
+  outputs unknown, and every other control output known from the second
+  reset cycle on. ``e2e_basic`` on the netlist in the Verilator harness has
+  not finished building yet, so it has not run.
 
 Targets not yet met or not measured
 -----------------------------------
 
-* 333 MHz is estimated only before placement. ``make synth`` times the
-  full-size netlist with OpenSTA at the slow corner, with no wire load and
-  an ideal clock, and reports +335 ps of setup slack. That figure is
-  optimistic, and no layout has been run.
-* The design is far larger than planned: 340,601 cells (about 46,000
-  flops) and 45 macros at full size (``make synth``), against an estimate of about 100,000
-  cells and 40 macros. The reduced configuration of 8 sessions and 256
-  pages is still about 162,000 cells, more than the layout flow routes on
-  this machine, so ``make pnr`` has only been run through floorplan.
+* Layout has been run on ``mtoe_rx_parse`` alone at full size, which
+  passes at both corners (README). ``mtoe_rx_lookup`` at full size was
+  still routing, and the other units have not been taken through layout.
+  Until they have, 333 MHz is only estimated for them by ``make synth``,
+  before placement.
+* The design is far larger than planned: 271,887 cells (33,851 flops) and 51 macros at full size
+  (``make synth``), against an estimate of about 100,000 cells and 40
+  macros.
 * The start cycle still carries a long path from ``s_start_session``
   through the length-table select and the payload-length compare into the
   late-field fold terms of ``mtoe_tx_spec_stage``. A quick Yosys count in
   generic gates gives 41 levels, down from 49. A fold can never fire in a
   start cycle, so the path is false, but it has not been cut in the RTL or
   declared in the SDC, and it has not been timed on ASAP7.
-* Before the clock tree, input ports that feed a flop directly show about
-  -17 ps of hold slack, because the minimum input delay is zero. The
-  layout flow's hold repair is expected to fix this, but it has not run.
+* Before the clock tree, input ports that feed a flop directly show
+  negative hold slack, because the minimum input delay is zero. In the
+  routed ``mtoe_rx_parse`` the flow's hold repair fixed this at both
+  corners. The other units have not been routed yet.
 * Parameter writes wait in a 16-entry queue in ``mtoe_tx_tmpl`` for a
   cycle without a template read, and the parameter bus has no ready. At
   10 Gb/s pacing the queue cannot fill, but with a MAC that takes a beat
@@ -60,8 +71,6 @@ Features not yet built
   targets are not written, so there is no coverage figure, no SymbiYosys
   proof (the single-ownership proof of the buffer among them) and no
   mutant table. No cover points are collected.
-* The gate-level check of the synthesized netlist (one top-level test,
-  and Icarus from unknown values) is not written.
 * Simultaneous open is minimal: a bare SYN in SYN-SENT moves the session
   to SYN-RECEIVED and the SYN is sent again, but no SYN-ACK is built.
 * A FIN retransmitted by the peer in TIME-WAIT is acknowledged but does not

@@ -124,7 +124,29 @@ unless the row names another target.
 | Receive latency | at most 4 cycles | 3 cycles | `rx_latency` |
 | Fuzzed input | 200,000 frames, no divergence | 200,000 frames on seed 1, no divergence | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
-| Clock | 333 MHz on ASAP7 | +335 ps setup slack at the slow corner, before placement (340,601 cells, 45 macros) | `make synth` |
+| Clock, before placement | 333 MHz on ASAP7 | +812 ps setup slack at WC, +1,497 ps at BC (271,887 cells, 51 macros) | `make synth` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | `mtoe_rx_parse` at full size: +901 ps setup and +58 ps hold at WC, +1,369 ps setup and +13 ps hold at BC, 0 DRC, 0 unrouted nets. Other units not yet routed | `make pnr UNIT=rx_parse` |
+| Control outputs after reset from X | all known | `m_strat_tlast` and `m_strat_tuser` unknown until the first strategy beat (`doc/known_issues.rst`) | `make gate` |
+
+Synthesis by unit at full size (`make synth`), before placement:
+
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
+|---|---|---|---|---|---|
+| `mtoe_conn_mgr` | 2,553 | 307 | 0 | 311 | +1816 ps (13) |
+| `mtoe_exc` | 10,160 | 1,870 | 0 | 1,400 | +2143 ps (6) |
+| `mtoe_regs` | 6,426 | 1,035 | 0 | 874 | +1626 ps (18) |
+| `mtoe_rtx_buf` | 34,546 | 2,405 | 35 | 98,500 | +971 ps (35) |
+| `mtoe_rx_deliver` | 24,335 | 3,161 | 0 | 3,140 | +1820 ps (23) |
+| `mtoe_rx_lookup` | 21,239 | 3,236 | 0 | 3,360 | +1441 ps (21) |
+| `mtoe_rx_parse` | 9,153 | 1,009 | 0 | 1,160 | +1338 ps (25) |
+| `mtoe_rx_tcp` | 44,400 | 9,695 | 2 | 9,700 | +1611 ps (28) |
+| `mtoe_stats` | 3,594 | 501 | 1 | 773 | +1582 ps (19) |
+| `mtoe_timers` | 18,680 | 1,861 | 8 | 2,950 | +1232 ps (27) |
+| `mtoe_tx_arb` | 7,641 | 605 | 1 | 1,010 | +993 ps (34) |
+| `mtoe_tx_frame` | 32,024 | 2,421 | 1 | 3,680 | +812 ps (37) |
+| `mtoe_tx_spec` | 49,981 | 4,532 | 1 | 6,330 | +909 ps (40) |
+| `mtoe_tx_tmpl` | 7,155 | 1,213 | 2 | 7,690 | +895 ps (36) |
+| Total | 271,887 | 33,851 | 51 | 140,878 | |
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
