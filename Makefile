@@ -14,7 +14,7 @@ UNITS     := $(notdir $(wildcard dv/unit/*))
 #  DECLFILENAME: the macro models keep the PDK's module names.
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint test elab model unit toptest synth pnr $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit toptest reset-x synth pnr $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -49,6 +49,14 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  > $(BUILD)/unit/$*/build.log 2>&1 || (tail -30 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && ./tb > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  grep -q '^PASS' run.log && [ $$rc -eq 0 ]
+
+# Every control output known after reset from X, on the RTL in Icarus
+reset-x:
+	@mkdir -p $(BUILD)/reset_x
+	iverilog -g2005 -Irtl -DMTOE_USE_MACROS -s reset_x_tb -o $(BUILD)/reset_x/reset_x.vvp \
+	  dv/gate/reset_x_tb.v $$(cat $(RTL_F)) $$(cat $(MACRO_F))
+	vvp -n $(BUILD)/reset_x/reset_x.vvp | tee $(BUILD)/reset_x/run.log | tail -n 3
+	grep -q '^PASS' $(BUILD)/reset_x/run.log
 
 model:
 	model/run.sh

@@ -22,17 +22,11 @@ current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
   expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
   one is written.
 
-One check outside CI also fails:
-
-* The reset check of ``make gate`` fails. ``m_strat_tlast`` and
-  ``m_strat_tuser`` are unknown from the first cycle after reset until the
-  first beat on the strategy receive stream, while ``m_strat_tvalid`` is
-  low. ``mtoe_rx_deliver`` loads both registers every cycle from the head
-  of its beat FIFO, whose storage is not reset. The same result is seen on
-  the RTL in Icarus. On the full-size netlist from ``make synth``
-  (271,887 cells) Icarus shows the same two outputs unknown, and every
-  other control output known from the second reset cycle on. ``e2e_basic`` on the netlist in the Verilator harness has
-  not finished building yet, so it has not run.
+The reset check of ``make gate`` has not been rerun on a netlist since
+``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
+handshake. The same check on the RTL in Icarus (``make reset-x``) passes,
+and failed before the change. ``e2e_basic`` on the netlist in the
+Verilator harness has not run.
 
 Targets not yet met or not measured
 -----------------------------------

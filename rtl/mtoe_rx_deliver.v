@@ -492,9 +492,10 @@ module mtoe_rx_deliver #(
       out_valid_reg <= head_go;
       out_data_reg  <= head_marker ? {DATA_W{1'b0}} : head_data;
       out_keep_reg  <= head_marker ? {KEEP_W{1'b0}} : head_keep;
-      out_last_reg  <= head_marker;
+      // Qualified by head_go, so the FIFO's unwritten storage never reaches tlast or tuser
+      out_last_reg  <= head_go && head_marker;
       out_dest_reg  <= head_dest;
-      out_user_reg  <= head_marker && slot_good_reg[head_slot];
+      out_user_reg  <= head_go && head_marker && slot_good_reg[head_slot];
       out_good_reg  <= head_go && head_marker && slot_good_reg[head_slot];
       if (out_valid_reg) begin
         open_reg      <= !out_last_reg;
