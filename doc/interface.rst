@@ -593,7 +593,18 @@ Where requests meet
    * - ABORT or peer RST while a retransmission of the session is sent
      - The session is CLOSED at once, but its list returns to the free list
        only after the retransmission frame ends, so no page being read is
-       handed to the next order.
+       handed to the next order. The frame is not ended early. An order
+       start cuts it under the usual rules, and the cut frame is not sent
+       again.
+   * - Control or retransmission request and the close of its session
+     - A request still waiting in the arbiter when the published state of
+       its session shows CLOSED is dropped, including one whose frame was
+       cut and not yet resent. Only the RST owed on ABORT or on the retry
+       limit is still sent. A request that arrives with CLOSED already
+       published is dropped the same way. A dropped request takes its cut
+       with it, so the first frame of the session's next connection can
+       be cut. A retransmission read that finds nothing left to send also
+       drops the request and its cut.
    * - FIN-WAIT-2 with no FIN from the peer
      - The session closes when the long timer, armed with the
        ``TIME_WAIT`` interval on entering FIN-WAIT-2, expires.

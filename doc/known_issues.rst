@@ -26,10 +26,6 @@ current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
 * ``fin_wait_2_data``: data received in FIN-WAIT-2 does not restart the
   FIN-WAIT-2 timeout, so a half-closed peer that keeps sending for longer
   than ``TIME_WAIT`` is closed without a RST.
-* ``return_cut``: after an ABORT while the session's RTO retransmission
-  is on the wire, an order start on another session two cycles later
-  did not cut that retransmission and waited 264 cycles for it (round 1).
-  The rounds with no delay and four cycles of delay cut it.
 * ``keepalive_abort``: keepalives into a silent peer go on without end.
   The specification gives no limit for unanswered keepalives, so the test
   expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until

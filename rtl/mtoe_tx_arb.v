@@ -134,18 +134,33 @@ module mtoe_tx_arb #(
   reg pref_valid_reg;
   reg [SESSION_W-1:0] pref_session_reg;
 
-  // Eligible sessions
+  // Eligible sessions. A CLOSED session may only send the RST it owes, so
+  // its other flags are dropped when the published state shows CLOSED.
   wire [SESSIONS-1:0] elig;
+  wire [SESSIONS-1:0] closed;
   genvar g;
   generate
     for (g = 0; g < SESSIONS; g = g + 1) begin : g_elig
       wire syn_sent = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_SENT);
       wire others = fin_reg[g] || chal_reg[g] || (dup_reg[g*DUP_W+:DUP_W] != {DUP_W{1'b0}}) ||
           ack_reg[g] || probe_reg[g] || keep_reg[g];
-      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent)) || syn_reg[g] ||
-          (tmpl_ready[g] && others);
+      assign closed[g] = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
+      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent)) ||
+          (!closed[g] && (syn_reg[g] || (tmpl_ready[g] && others)));
     end
   endgenerate
+
+  reg [SESSIONS-1:0] closed_prev_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      closed_prev_reg <= {SESSIONS{1'b1}};
+    end else begin
+      closed_prev_reg <= closed;
+    end
+  end
+
+  wire [SESSIONS-1:0] closing = closed & ~closed_prev_reg;
 
   // Round-robin pick, registered
   reg [SESSION_W-1:0] rr_ptr_reg;
@@ -222,6 +237,8 @@ module mtoe_tx_arb #(
   always @* begin
     if (c_rst_ok) begin
       c_kind = `MTOE_CTL_RST;
+    end else if (closed[cs]) begin
+      c_kind = `MTOE_CTL_NONE;
     end else if (syn_reg[cs]) begin
       c_kind = `MTOE_CTL_SYN;
     end else if (!c_ready) begin
@@ -296,7 +313,7 @@ module mtoe_tx_arb #(
   wire stale = (una_now != rd_una_reg);
   wire newer_pref = pref_valid_reg && (pref_session_reg != rs);
   wire holding = (rd_state_reg == RD_HOLD);
-  wire rd_release = holding && (stale || (other_fast && !want_fast) ||
+  wire rd_release = holding && (stale || closed[rs] || (other_fast && !want_fast) ||
       (!want_fast && !want_rto && newer_pref));
   wire rtx_offer = holding && !rd_release && (want_fast || want_rto);
 
@@ -385,6 +402,7 @@ module mtoe_tx_arb #(
   // Flag updates: set, then restore, then clear on grant
   wire [SESSIONS-1:0] one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
   wire [SESSIONS-1:0] set_bit = ctl_valid ? (one << ctl_session) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] synack_bit = (ctl_kind == `MTOE_CTL_SYNACK) ? set_bit : {SESSIONS{1'b0}};
   wire [SESSIONS-1:0] restore_bit = ctl_restore ? (one << inf_session_reg) : {SESSIONS{1'b0}};
   wire [SESSIONS-1:0] grant_bit = ctl_grant ? (one << cs) : {SESSIONS{1'b0}};
 
@@ -407,6 +425,21 @@ module mtoe_tx_arb #(
   // one cut
   wire end_counts_cut = fs_end_cut && fs_end_sent;
 
+  // Cut-once bits. A close drops every request but the RST, so the bit is
+  // cleared on the way into CLOSED and only an RST frame sets it again until
+  // the session reopens. Otherwise a stale bit would keep the first frame of
+  // the next connection from being cut.
+  reg [SESSIONS-1:0] ctl_cut_once_next;
+
+  always @* begin
+    ctl_cut_once_next = ctl_cut_once_reg;
+    if (end_ctl) begin
+      ctl_cut_once_next[fs_end_session] = end_counts_cut &&
+          (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
+    end
+    ctl_cut_once_next = ctl_cut_once_next & ~closing;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       ack_reg          <= {SESSIONS{1'b0}};
@@ -418,16 +451,14 @@ module mtoe_tx_arb #(
       keep_reg         <= {SESSIONS{1'b0}};
       ctl_cut_once_reg <= {SESSIONS{1'b0}};
     end else begin
-      ack_reg   <= ack_next;
-      chal_reg  <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE);
-      rst_reg   <= flag_next(rst_reg, `MTOE_CTL_RST);
-      syn_reg   <= flag_next(syn_reg, `MTOE_CTL_SYN);
-      fin_reg   <= flag_next(fin_reg, `MTOE_CTL_FIN);
-      probe_reg <= flag_next(probe_reg, `MTOE_CTL_PROBE);
-      keep_reg  <= flag_next(keep_reg, `MTOE_CTL_KEEPALIVE);
-      if (end_ctl) begin
-        ctl_cut_once_reg[fs_end_session] <= end_counts_cut;
-      end
+      ack_reg          <= ack_next & ~closed;
+      chal_reg         <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE) & ~closed;
+      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST);
+      syn_reg          <= (flag_next(syn_reg, `MTOE_CTL_SYN) | synack_bit) & ~closed;
+      fin_reg          <= flag_next(fin_reg, `MTOE_CTL_FIN) & ~closed;
+      probe_reg        <= flag_next(probe_reg, `MTOE_CTL_PROBE) & ~closed;
+      keep_reg         <= flag_next(keep_reg, `MTOE_CTL_KEEPALIVE) & ~closed;
+      ctl_cut_once_reg <= ctl_cut_once_next;
     end
   end
 
@@ -445,18 +476,40 @@ module mtoe_tx_arb #(
         if (rst) begin
           dup_reg[g*DUP_W+:DUP_W] <= {DUP_W{1'b0}};
         end else begin
-          dup_reg[g*DUP_W+:DUP_W] <= (dup_down > {1'b0, DUP_MAX}) ? DUP_MAX : dup_down[DUP_W-1:0];
+          if (closed[g]) begin
+            dup_reg[g*DUP_W+:DUP_W] <= {DUP_W{1'b0}};
+          end else if (dup_down > {1'b0, DUP_MAX}) begin
+            dup_reg[g*DUP_W+:DUP_W] <= DUP_MAX;
+          end else begin
+            dup_reg[g*DUP_W+:DUP_W] <= dup_down[DUP_W-1:0];
+          end
         end
       end
     end
   endgenerate
 
-  // Retransmission flags: set, restore after a cut, clear when granted or
-  // nothing is left
+  // Retransmission flags: set, restore after a cut, clear when granted,
+  // nothing is left or the session is CLOSED
   wire [SESSIONS-1:0] rtx_set_bit = rtx_valid ? (one << rtx_session) : {SESSIONS{1'b0}};
   wire none_found = (rd_state_reg == RD_WAIT) && rr_desc_valid && !rr_desc_found;
-  wire [SESSIONS-1:0] rtx_clear_bit = (rtx_grant || none_found) ? rd_onehot : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] rtx_clear_bit = ((rtx_grant || none_found) ? rd_onehot : {SESSIONS{1'b0}}) |
+      closed;
   wire [SESSIONS-1:0] rtx_restore_bit = rtx_restore ? rd_onehot : {SESSIONS{1'b0}};
+
+  // The cut-once bit goes with the request, so it is dropped when nothing is
+  // left to resend or the session closes
+  reg [SESSIONS-1:0] rtx_cut_once_next;
+
+  always @* begin
+    rtx_cut_once_next = rtx_cut_once_reg;
+    if (end_rtx) begin
+      rtx_cut_once_next[fs_end_session] = end_counts_cut;
+    end
+    if (none_found) begin
+      rtx_cut_once_next[rs] = 1'b0;
+    end
+    rtx_cut_once_next = rtx_cut_once_next & ~closed;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -468,9 +521,7 @@ module mtoe_tx_arb #(
           (inf_fast_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
       rto_pend_reg <= (rto_pend_reg | (rto_now ? rtx_set_bit : {SESSIONS{1'b0}}) |
           (inf_rto_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
-      if (end_rtx) begin
-        rtx_cut_once_reg[fs_end_session] <= end_counts_cut;
-      end
+      rtx_cut_once_reg <= rtx_cut_once_next;
     end
   end
 

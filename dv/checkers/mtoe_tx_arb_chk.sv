@@ -32,7 +32,9 @@ module mtoe_tx_arb_chk #(
     input logic                   fs_end_cut,
     input logic                   fs_end_sent,
 
-    input logic arb_hold
+    input logic arb_hold,
+
+    input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state
 );
 
   default clocking cb @(posedge clk);
@@ -45,7 +47,7 @@ module mtoe_tx_arb_chk #(
 
   // Request interface
   a_ctl_kind :
-  assert property (ctl_valid |-> ctl_kind != `MTOE_CTL_NONE && ctl_kind <= `MTOE_CTL_KEEPALIVE);
+  assert property (ctl_valid |-> ctl_kind != `MTOE_CTL_NONE && ctl_kind <= `MTOE_CTL_SYNACK);
 
   a_rtx_kind :
   assert property (rtx_valid |-> rtx_kind <= `MTOE_RTX_PREFETCH);
@@ -76,19 +78,51 @@ module mtoe_tx_arb_chk #(
   a_order_first :
   assert property (ord_req |-> !(fs_valid && fs_ready));
 
-  // A request whose frame was cut on the wire is not cut on its next attempt
-  logic [SESSIONS-1:0] ctl_cut_seen;
-  logic [SESSIONS-1:0] rtx_cut_seen;
+  // A CLOSED session sends only the RST it owes
+  logic [SESSIONS-1:0] closed;
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      closed[s] = tcp_state[s*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED;
+    end
+  end
+
+  a_closed_rst_only :
+  assert property (fs_valid && fs_ready && fs_kind != `MTOE_STX_ORDER && closed[fs_session] |->
+                   fs_kind == `MTOE_STX_RST);
+
+  // A request whose frame was cut on the wire is not cut on its next attempt.
+  // A close drops the request with its cut, except for the owed RST, and so
+  // does a retransmission read that finds nothing left to send.
+  logic [ SESSIONS-1:0] ctl_cut_seen;
+  logic [ SESSIONS-1:0] rtx_cut_seen;
+  logic [ SESSIONS-1:0] closed_before;
+  logic [SESSION_W-1:0] read_session;
+  always_ff @(posedge clk) begin
+    if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      ctl_cut_seen <= '0;
-      rtx_cut_seen <= '0;
-    end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-      if (is_rtx(fs_end_kind)) begin
-        rtx_cut_seen[fs_end_session] <= fs_end_cut && fs_end_sent;
-      end else begin
-        ctl_cut_seen[fs_end_session] <= fs_end_cut && fs_end_sent;
+      ctl_cut_seen  <= '0;
+      rtx_cut_seen  <= '0;
+      closed_before <= '1;
+    end else begin
+      logic [SESSIONS-1:0] ctl_seen;
+      logic [SESSIONS-1:0] rtx_seen;
+      ctl_seen = ctl_cut_seen;
+      rtx_seen = rtx_cut_seen;
+      if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
+        if (is_rtx(fs_end_kind)) begin
+          rtx_seen[fs_end_session] = fs_end_cut && fs_end_sent;
+        end else begin
+          ctl_seen[fs_end_session] = fs_end_cut && fs_end_sent &&
+              (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
+        end
       end
+      if (rr_desc_valid && !rr_desc_found) rtx_seen[read_session] = 1'b0;
+      ctl_cut_seen  <= ctl_seen & ~(closed & ~closed_before);
+      rtx_cut_seen  <= rtx_seen & ~closed;
+      closed_before <= closed;
     end
   end
 
@@ -157,5 +191,6 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_end_kind   (fs_end_kind),
     .fs_end_cut    (fs_end_cut),
     .fs_end_sent   (fs_end_sent),
-    .arb_hold      (arb_hold)
+    .arb_hold      (arb_hold),
+    .tcp_state     (tcp_state)
 );

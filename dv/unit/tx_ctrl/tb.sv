@@ -588,7 +588,7 @@ module tb;
 
   // SYN-ACK of a simultaneous open: the SYN slot is rebuilt with the options
   // agreed with the peer's SYN, then sent with SYN and ACK
-  task automatic check_synack(int s, bit ts_ok, bit ws_ok, string what);
+  task automatic check_synack(int s, bit ts_ok, bit ws_ok, int kind, string what);
     bytes_t none;
     bytes_t exp;
     Frame f;
@@ -618,7 +618,7 @@ module tb;
         none
     );
     p_req_ws[s] = req_ws;
-    ctl(s, `MTOE_CTL_SYN);
+    ctl(s, kind);
     get_frame(f);
     compare(f, exp, what);
     m_ip_id[s]++;
@@ -873,6 +873,55 @@ module tb;
     m_ip_id[r]++;
   endtask
 
+  // A session that closes drops every request but the owed RST, whether it
+  // closes before the grant, in the cycle of the request or while the
+  // requests wait behind an order frame
+  task automatic closed_drop(int s, int o, string what);
+    bytes_t exp_o;
+    bytes_t exp_r;
+    Frame f;
+    logic [31:0] rst_seq = 32'h2468_ACE0 + 32'(s);
+
+    ctl(s, `MTOE_CTL_ACK);
+    st_state[s] = `MTOE_ST_CLOSED;
+    tick(40);
+    if (rx_q.size() != 0 || tvalid) error({what, ": ACK sent after the close"});
+
+    ctl(s, `MTOE_CTL_DUPACK);
+    ctl(s, `MTOE_CTL_CHALLENGE);
+    tick(40);
+    if (rx_q.size() != 0 || tvalid) error({what, ": request of a CLOSED session sent"});
+
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+    launch_order(o, 3, 0, int'(cycle));
+    exp_o = expect_order(o, 3, m_snd_nxt[o], ord_pay);
+    while (!(tvalid && tready)) @(negedge clk);
+    ctl(s, `MTOE_CTL_ACK);
+    ctl(s, `MTOE_CTL_DUPACK);
+    ctl(s, `MTOE_CTL_CHALLENGE);
+    ctl(s, `MTOE_CTL_PROBE);
+    ctl(s, `MTOE_CTL_FIN);
+    st_state[s] = `MTOE_ST_CLOSED;
+    exp_r = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+    ctl(s, `MTOE_CTL_RST, rst_seq);
+    get_frame(f);
+    compare(f, exp_o, {what, " order"});
+    m_snd_nxt[o] += ord_pay.size();
+    m_ip_id[o]++;
+    get_frame(f);
+    compare(f, exp_r, {what, " owed RST"});
+    apply_ctl(s, `MTOE_CTL_RST);
+    tick(200);
+    if (rx_q.size() != 0) error($sformatf("%s: %0d frames after the RST", what, rx_q.size()));
+
+    // The session comes back, and its first request goes out alone
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+    check_ctl(s, `MTOE_CTL_ACK, 0, {what, " ACK after reopening"});
+    tick(40);
+    if (rx_q.size() != 0)
+      error($sformatf("%s: %0d stale frames after reopening", what, rx_q.size()));
+  endtask
+
   // Session open, SYN and handshake
   task automatic connect(int s);
     logic [31:0] isn = 32'hFFFF_FF00 + 32'(s * 64);
@@ -896,7 +945,8 @@ module tb;
     st_rcv_lim[s] = st_rcv_nxt[s] + 32'd65535;
     for (int k = 0; k < 4; k++) begin
       ts_now += 7;
-      check_synack(s, k[0], k[1], $sformatf("SYN-ACK s%0d ts_ok %0d ws_ok %0d", s, k[0], k[1]));
+      check_synack(s, k[0], k[1], (k == s % 4) ? `MTOE_CTL_SYN : `MTOE_CTL_SYNACK, $sformatf(
+                   "SYN-ACK s%0d ts_ok %0d ws_ok %0d", s, k[0], k[1]));
     end
 
     // Handshake settled
@@ -1003,6 +1053,11 @@ module tb;
     for (int s = 0; s < TEST_SESSIONS; s++) begin
       check_ctl(s, `MTOE_CTL_FIN, 0, $sformatf("FIN s%0d", s));
       check_ctl(s, `MTOE_CTL_FIN, 0, $sformatf("FIN again s%0d", s));
+    end
+
+    for (int mode = 0; mode < MAC_MODES; mode++) begin
+      mac_mode = mode;
+      closed_drop(1, 2, $sformatf("m%0d closed session", mode));
     end
 
     tick(20);

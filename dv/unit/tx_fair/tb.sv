@@ -433,8 +433,8 @@ module tb;
 
   // What the frame engine owns, as the testbench expects it
   logic [31:0] m_snd_nxt[SESSIONS];
-  logic [15:0] m_ip_id[SESSIONS];
-  logic [3:0] m_shift[SESSIONS];
+  logic [15:0] m_ip_id  [SESSIONS];
+  logic [ 3:0] m_shift  [SESSIONS];
 
   `include "mtoe_tb_pace.svh"
   `include "mtoe_tb_frame.svh"
@@ -447,8 +447,21 @@ module tb;
   // Order and request frames of an established session
   function automatic bytes_t session_frame(int s, logic [7:0] flags, logic [31:0] seq,
                                            logic [15:0] ip_id, input bytes_t pay);
-    return build_frame(s, 0, flags, seq, st_rcv_nxt[s], window_of(s, 0), ip_id, p_req_ts[s], ts_now,
-                       st_ts_recent[s], pay);
+    return build_frame(
+        s,
+        0,
+        flags,
+        seq,
+        st_rcv_nxt[s],
+        window_of(
+            s, 0
+        ),
+        ip_id,
+        p_req_ts[s],
+        ts_now,
+        st_ts_recent[s],
+        pay
+    );
   endfunction
 
   // 10 Gb/s MAC
@@ -1191,11 +1204,77 @@ module tb;
     if (ord.session != 0) error($sformatf("run %0d: frame after the cut is not the order", run));
     else if (ord.first != retry.last + 1)
       error($sformatf(
-            "run %0d: order beat 0 %0d cycles after the cut beat was taken", run, ord.first - retry.last
+            "run %0d: order beat 0 %0d cycles after the cut beat was taken",
+            run,
+            ord.first - retry.last
             ));
 
     // The attempt after the cut goes out whole
     wait_req_frame(ri + 2, 1, ri);
+  endtask
+
+  // 6. A retransmission cut after its session closed, or after its list ran
+  // empty, is not sent again, and its cut goes with it. The next
+  // retransmission is then a first attempt and is cut by a start.
+  int drop_runs = 0;
+
+  task automatic cut_after_drop(int run);
+    int xi;
+    int skip;
+    longint t;
+    bytes_t shape;
+    bit close = (run % 2 == 0);
+    string cause = "close";
+    quiesce();
+    mac_phase = run % PACE_PERIOD;
+    long_percent = 0;
+    abort_percent = 0;
+    drive_mode = DRIVE_ONE;
+    shape = session_frame(REQ, 8'h18, 0, 0, b_pay[REQ]);
+    skip = 2 + run % ((shape.size() + 7) / 8 - 5);
+    for (int round = 0; round < 2; round++) begin
+      xi = wire_log.size();
+      request(KIND_RTO);
+      while (!(wire_on && wire_cur.session == REQ && wire_cur.beats >= skip)) begin
+        @(negedge clk);
+        if (wire_log.size() > xi) begin
+          error($sformatf("run %0d round %0d: retransmission ended before the start", run, round));
+          return;
+        end
+      end
+      if (round == 0) begin
+        if (close) st_state[REQ] = `MTOE_ST_CLOSED;
+        else begin
+          b_valid[REQ] = 0;
+          cause = "list ran empty";
+        end
+      end
+      start_one(t);
+      wait_log(xi + 2);
+      if (wire_log.size() < xi + 2) return;
+      checks++;
+      if (wire_log[xi].session != REQ || !wire_log[xi].user)
+        error($sformatf("run %0d round %0d: retransmission in flight was not cut", run, round));
+      else if (wire_log[xi+1].first != wire_log[xi].last + 1)
+        error($sformatf(
+              "run %0d round %0d: order beat 0 %0d cycles after the cut beat",
+              run,
+              round,
+              wire_log[xi+1].first - wire_log[xi].last
+              ));
+      if (round == 0) begin
+        quiesce();
+        if (wire_on || wire_log.size() != xi + 2)
+          error($sformatf("run %0d: retransmission sent again after the %s", run, cause));
+        quiesce();
+        st_state[REQ] = `MTOE_ST_ESTABLISHED;
+        b_valid[REQ]  = 1;
+      end
+    end
+
+    // The retry after the second cut goes out whole
+    wait_req_frame(xi + 2, 1, xi);
+    drop_runs++;
   endtask
 
   // Start to wire on an idle link
@@ -1340,6 +1419,10 @@ module tb;
     quiesce();
     $display("ACK withdrawn before its first beat, then cut on the wire: %0d of %0d runs",
              withdraw_runs, withdraw_tries);
+    for (int run = 0; run < 2 * PACE_PERIOD; run++) cut_after_drop(run);
+    quiesce();
+    $display("retransmission cut after a close or an empty list, then cut again: %0d runs",
+             drop_runs);
 
     $display("request frames: %0d good, %0d cut on the wire, %0d grants in all", req_good, req_cut,
              attempts_req);
@@ -1352,7 +1435,7 @@ module tb;
     if (errors == 0 && checks > 0 && idle_runs > 0 && fair_runs[0] > 0 && fair_runs[1] > 0 && wait_runs[KIND_RTO] > 0 &&
         wait_runs[KIND_ACK] > 0 && past_limit[KIND_RTO] > 0 && past_limit[KIND_ACK] > 0 && cut_runs[KIND_ACK] > 0 &&
         cut_runs[KIND_RTO] > 0 && cut_runs[KIND_FAST] > 0 && long_runs[KIND_RTO] > 0 &&
-        long_runs[KIND_FAST] > 0 && withdraw_runs > 0 && orders_sent > 0 && orders_aborted > 0)
+        long_runs[KIND_FAST] > 0 && withdraw_runs > 0 && drop_runs > 0 && orders_sent > 0 && orders_aborted > 0)
       $display("PASS tx_fair: %0d checks", checks);
     else $display("FAIL tx_fair: %0d errors, %0d checks", errors, checks);
     $finish;
