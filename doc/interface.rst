@@ -799,8 +799,10 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
      - ``mtoe_tx_arb``
      - A control segment (``MTOE_CTL_*``). ACK requests of one session merge
        into one frame. Duplicate ACKs are counted, up to three owed. RST
-       carries its SEQ in ``ctl_seq``. Every control frame carries the
-       RCV.NXT and window current at send time.
+       carries its SEQ in ``ctl_seq``. SYN and SYNACK set one flag, and
+       the frame takes flags SYN and ACK when the session is SYN-RECEIVED
+       at send time. Every control frame carries the RCV.NXT and window
+       current at send time.
    * - ``rtx_*``
      - ``mtoe_tx_arb``
      - Retransmit the first segment ending beyond ``rtx_una`` (FAST or RTO),

@@ -68,12 +68,15 @@ Targets not yet met or not measured
   from the last beat of the third duplicate ACK, because the parser and
   the session engine come first (``loss_recovery``). A retransmission after
   a partial ACK took 27 cycles at the ports, and no target is set for it.
-* The fuzz target of 200,000 frames is not met. ``make -C dv/tb
-  fuzz-long`` (every fuzz seed of the list, outside CI) stops on both
-  seeds: the engine sends a pure ACK with ACK 0 on a session that a peer
-  RST has just closed (seed 1 at frame 30,161 after an exact RST, seed 2
-  at frame 66,102 after an in-window RST). CI runs two seeds of 15,000
-  frames, which pass.
+* The fuzz target of 200,000 frames is met on seed 1 only. ``make -C
+  dv/tb fuzz-long`` (every fuzz seed of the list, outside CI) stops on
+  seed 2 at frames 102,080 to 102,082. An exact peer RST for session 2
+  starts to enter four cycles after an order of that session starts. The
+  model ends the order STATE, but the engine sends the frame good and
+  reports SENT. The specification does not give the delay from a RST's
+  last beat to the state that the check at beat 5 sees, so it is not yet
+  settled which side is wrong. CI runs two seeds of 15,000 frames, which
+  pass.
 
 Features not yet built
 ----------------------
