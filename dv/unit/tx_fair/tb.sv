@@ -68,6 +68,7 @@ module tb;
   // Parameters, templates, open
   logic [`MTOE_MAC_W-1:0] cfg_mac_addr = 48'h02_00_5E_10_20_30;
   logic prm_valid = 0;
+  logic prm_ready;
   logic [SESSION_W-1:0] prm_session = 0;
   logic [`MTOE_PRM_ADDR_W-1:0] prm_addr = 0;
   logic [31:0] prm_data = 0;
@@ -235,7 +236,7 @@ module tb;
       .m_result_code    (m_result_code),
       .m_result_seq     (m_result_seq),
       .order_ready      (order_ready),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_valid && prm_ready),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -286,6 +287,7 @@ module tb;
       .rst         (rst),
       .cfg_mac_addr(cfg_mac_addr),
       .prm_valid   (prm_valid),
+      .prm_ready   (prm_ready),
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
