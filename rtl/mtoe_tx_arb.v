@@ -327,13 +327,16 @@ module mtoe_tx_arb #(
   wire want_fast = fast_pend_reg[rs] || (fast_now && rtx_session == rs);
   wire want_rto = rto_pend_reg[rs];
   wire other_fast = (|(fast_pend_reg & ~rd_onehot)) || (fast_now && rtx_session != rs);
+  wire other_rto = |(rto_pend_reg & ~rd_onehot);
   wire [SESSION_W-1:0] una_session;
   wire [`MTOE_SEQ_W-1:0] una_now = tcp_snd_una[una_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
   wire stale = (una_now != rd_una_reg);
   wire newer_pref = pref_valid_reg && (pref_session_reg != rs);
   wire holding = (rd_state_reg == RD_HOLD);
+  wire unused_pref = holding && !want_fast && !want_rto;
+  wire pref_yield = unused_pref && (other_fast || other_rto) && !stale && !closed[rs];
   wire rd_release = holding && (stale || closed[rs] || (other_fast && !want_fast) ||
-      (!want_fast && !want_rto && newer_pref));
+      (unused_pref && (other_rto || newer_pref)));
   wire rtx_offer = holding && !rd_release && (want_fast || want_rto);
 
   wire [SESSIONS-1:0] fast_pick_bits = fast_pend_reg;
@@ -552,9 +555,13 @@ module mtoe_tx_arb #(
       rd_state_reg   <= RD_IDLE;
       pref_valid_reg <= 1'b0;
     end else begin
+      // A prefetch that gave the reader to another session is read again
       if (pref_now) begin
         pref_valid_reg   <= 1'b1;
         pref_session_reg <= rtx_session;
+      end else if (pref_yield && !pref_valid_reg) begin
+        pref_valid_reg   <= 1'b1;
+        pref_session_reg <= rs;
       end else if (rd_start_pref) begin
         pref_valid_reg <= 1'b0;
       end

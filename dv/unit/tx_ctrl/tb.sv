@@ -976,6 +976,116 @@ module tb;
       error($sformatf("%s: %0d stale frames after reopening", what, rx_q.size()));
   endtask
 
+  // A pinned read is released whenever its request goes away: a held
+  // prefetch whose session closes, before or after its descriptor, an RTO
+  // withdrawn by an order start and then closed, and a prefetch with no FAST
+  // behind it while another session needs the reader. The model buffer takes
+  // no new read while a segment is pinned, so a lost release also stops the
+  // other session's retransmission.
+  int withdrawals = 0;
+
+  always @(posedge clk) begin
+    if (!rst && fs_end_valid && fs_end_cut && !fs_end_sent && fs_end_kind == `MTOE_STX_RTX_RTO)
+      withdrawals <= withdrawals + 1;
+  end
+
+  task automatic wait_unpinned(int bound, string what);
+    longint begun = cycle;
+    while (stream_on && cycle - begun < bound) @(negedge clk);
+    if (stream_on) begin
+      error($sformatf("%s: segment of s%0d still pinned after %0d cycles", what, stream_sess, bound
+            ));
+      $display("FAIL tx_ctrl: %0d errors in %0d frames", errors, frames_checked);
+      $finish;
+      return;
+    end
+  endtask
+
+  task automatic rtx_within(int r, int bound, string what);
+    bytes_t exp;
+    Frame   f;
+    longint begun;
+    exp = expect_rtx(r);
+    @(negedge clk);
+    rtx(r, `MTOE_RTX_RTO);
+    begun = cycle;
+    while (rx_q.size() == 0 && cycle - begun < bound) @(negedge clk);
+    if (rx_q.size() == 0) begin
+      error($sformatf("%s: RTO retransmission of s%0d not sent within %0d cycles", what, r, bound));
+      $display("FAIL tx_ctrl: %0d errors in %0d frames", errors, frames_checked);
+      $finish;
+      return;
+    end
+    f = rx_q.pop_front();
+    compare(f, exp, what);
+    m_ip_id[r]++;
+  endtask
+
+  task automatic pin_release(int s, int r, int o, string what);
+    Frame f;
+    bytes_t exp_o;
+    int withdrawn_then;
+    longint begun;
+
+    // Prefetch held, then the session closes
+    @(negedge clk);
+    rtx(s, `MTOE_RTX_PREFETCH);
+    tick(12);
+    if (!stream_on || stream_sess != s) error({what, ": prefetch did not pin its segment"});
+    st_state[s] = `MTOE_ST_CLOSED;
+    wait_unpinned(20, {what, " prefetch then close"});
+    rtx_within(r, 200, {what, " RTO after a closed prefetch"});
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+
+    // The close lands while the descriptor is read
+    @(negedge clk);
+    rtx(s, `MTOE_RTX_PREFETCH);
+    tick(2);
+    st_state[s] = `MTOE_ST_CLOSED;
+    tick(6);
+    wait_unpinned(20, {what, " close during the prefetch read"});
+    rtx_within(r, 200, {what, " RTO after a close during the read"});
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+
+    // RTO granted, withdrawn by an order start in the next cycle, then closed
+    withdrawn_then = withdrawals;
+    @(negedge clk);
+    rtx(s, `MTOE_RTX_RTO);
+    begun = cycle;
+    while (!(fs_valid && fs_ready && fs_kind == `MTOE_STX_RTX_RTO && fs_session == s)) begin
+      @(negedge clk);
+      if (cycle - begun > 100) begin
+        error({what, ": RTO retransmission never granted"});
+        return;
+      end
+    end
+    @(negedge clk);
+    launch_order(o, 0, 0, int'(cycle));
+    exp_o = expect_order(o, 0, m_snd_nxt[o], ord_pay);
+    st_state[s] = `MTOE_ST_CLOSED;
+    get_frame(f);
+    compare(f, exp_o, {what, " order after the withdrawal"});
+    m_snd_nxt[o] += ord_pay.size();
+    m_ip_id[o]++;
+    if (withdrawals != withdrawn_then + 1)
+      error({what, ": RTO retransmission was not withdrawn by the start"});
+    wait_unpinned(20, {what, " withdrawn RTO then close"});
+    rtx_within(r, 200, {what, " RTO after a withdrawn and closed one"});
+    tick(40);
+    if (rx_q.size() != 0) error({what, ": retransmission of the closed session sent"});
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+
+    // Prefetch with no FAST behind it, and another session's RTO
+    @(negedge clk);
+    rtx(s, `MTOE_RTX_PREFETCH);
+    tick(12);
+    rtx_within(r, 200, {what, " RTO of another session behind a prefetch"});
+    st_snd_una[s] += 1;
+    wait_unpinned(20, {what, " prefetch after SND.UNA moved"});
+    st_snd_una[s] -= 1;
+    tick(20);
+  endtask
+
   // Session open, SYN and handshake
   task automatic connect(int s);
     logic [31:0] isn = 32'hFFFF_FF00 + 32'(s * 64);
@@ -1162,6 +1272,11 @@ module tb;
     for (int mode = 0; mode < MAC_MODES; mode++) begin
       mac_mode = mode;
       closed_drop(1, 2, $sformatf("m%0d closed session", mode));
+    end
+
+    for (int mode = 0; mode < MAC_MODES; mode++) begin
+      mac_mode = mode;
+      pin_release(1, 2, 0, $sformatf("m%0d pin release", mode));
     end
 
     tick(20);
