@@ -211,7 +211,8 @@ was seen and goes out unchanged. The frame's next beat is its last, with
 cycle after that cut beat is accepted. At 10 Gb/s pacing this puts beat 0
 four or five cycles after the start. A control frame or retransmission
 granted in the cycle before an order start, whose first beat has not yet
-been presented, is withdrawn without a beat on the wire. A withdrawal does
+been presented, is withdrawn without a beat on the wire, unless it was
+granted under the start hold described below. A withdrawal does
 not count as the frame's one cut, so its next attempt can still be cut
 (for example an ACK granted in the idle cycle after an order's tlast and
 withdrawn by the next start).
@@ -406,7 +407,11 @@ retransmissions and control segments. The wait is counted from the last
 grant of any frame that was not withdrawn, so when several requests are
 waiting behind a continuous stream of orders they are served one frame per
 hold, in class order, and repeated withdrawals cannot hold a request back
-past the limit.
+past the limit. The frame that ends a starvation hold, and a fast
+retransmission that ends a hold, is neither cut nor withdrawn. For example,
+an ACK that has waited 300 cycles is granted in the cycle after the
+order's tlast is accepted, ``s_start_ready`` rises one cycle later, and an
+order started then waits behind the whole ACK frame.
 
 Strategy receive stream
 -----------------------
@@ -961,9 +966,18 @@ pins it, and answers once with ``rr_desc_*``. When a segment was found,
 its payload follows on ``rr_data`` (valid/ready) from beat 0.
 ``mtoe_tx_frame`` pulses ``rr_done`` in the cycle after the retransmission
 frame ends, whole or cut, and the buffer unpins the segment and stops its
-data stream. ``rr_done`` also releases a prefetched read that was not
-used. One read is in progress
-at a time.
+data stream. ``rr_done`` also pulses when the arbiter lets a found segment go
+without a frame, so every pin is released:
+
+* The published state of the session shows CLOSED. This includes a read
+  answered after the close, and a retransmission that was withdrawn and
+  read again after its session closed.
+* SND.UNA of the session has moved since the read.
+* The read was a PREFETCH, and a FAST or RTO request of another session or
+  a newer PREFETCH needs the reader. A PREFETCH that gave way to another
+  session's retransmission is read again once the reader is free.
+
+One read is in progress at a time.
 
 Inside the transmit path, ``tr_*`` reads the template RAM (data one cycle
 after the address). Every slot other than SYN reads the control template,

@@ -26,6 +26,7 @@ module mtoe_tx_arb_chk #(
     input logic [  SESSION_W-1:0] fs_session,
     input logic [`MTOE_STX_W-1:0] fs_kind,
     input logic                   fs_cuttable,
+    input logic                   fs_rr_release,
     input logic                   fs_end_valid,
     input logic [  SESSION_W-1:0] fs_end_session,
     input logic [`MTOE_STX_W-1:0] fs_end_kind,
@@ -162,6 +163,55 @@ module mtoe_tx_arb_chk #(
   assert property ((order_end || start_held) && arb_hold && fs_valid && fs_ready &&
                    fs_kind == `MTOE_STX_RTX_FAST |-> !fs_cuttable);
 
+
+  // A frame granted as not cuttable is neither cut nor withdrawn. Frames
+  // other than orders end in the order they were granted.
+  wire        frame_grant = fs_valid && fs_ready;
+  wire        frame_end = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER;
+  logic [3:0] cuttable_fifo;
+  logic [2:0] cuttable_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cuttable_fifo  <= '0;
+      cuttable_count <= '0;
+    end else begin
+      logic [3:0] bits;
+      logic [2:0] count;
+      bits  = cuttable_fifo;
+      count = cuttable_count;
+      if (frame_end && count != 0) begin
+        bits  = bits >> 1;
+        count = count - 1'b1;
+      end
+      if (frame_grant) begin
+        bits[count[1:0]] = fs_cuttable;
+        count = count + 1'b1;
+      end
+      cuttable_fifo  <= bits;
+      cuttable_count <= count;
+    end
+  end
+
+  a_uncuttable_whole :
+  assert property (frame_end && fs_end_cut |-> cuttable_count != 0 && cuttable_fifo[0]);
+
+  // A descriptor held for a session that is CLOSED is released at once, so
+  // its pin cannot hold back the list return
+  logic read_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_held <= 1'b0;
+    end else if (rr_desc_valid) begin
+      read_held <= rr_desc_found;
+    end else if (fs_rr_release || (frame_grant && is_rtx(fs_kind))) begin
+      read_held <= 1'b0;
+    end
+  end
+
+  a_closed_read_released :
+  assert property (read_held && closed[read_session] |-> fs_rr_release);
 endmodule
 
 bind mtoe_tx_arb mtoe_tx_arb_chk #(
@@ -186,6 +236,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_session    (fs_session),
     .fs_kind       (fs_kind),
     .fs_cuttable   (fs_cuttable),
+    .fs_rr_release (fs_rr_release),
     .fs_end_valid  (fs_end_valid),
     .fs_end_session(fs_end_session),
     .fs_end_kind   (fs_end_kind),

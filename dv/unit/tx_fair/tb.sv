@@ -514,6 +514,7 @@ module tb;
   WireFrame wire_cur;
   bit wire_on = 0;
   bit ready_log[LOG_DEPTH];
+  bit valid_log[LOG_DEPTH];
 
   Order frame_q[$];
   Order result_q[$];
@@ -522,6 +523,8 @@ module tb;
   int long_percent = 0;
   int only_session = -1;
   int only_type = -1;
+  bit long_short = 0;
+  bit next_short = 0;
   int abort_percent = 70;
   Order drive_order;
   bit drive_started = 0;
@@ -548,6 +551,10 @@ module tb;
     o.session = (only_session >= 0) ? only_session : $urandom_range(0, ORDER_SESSIONS - 1);
     o.type_index = ($urandom_range(0, 99) < long_percent) ? LONG_TYPE : $urandom_range(0, 2);
     if (only_type >= 0) o.type_index = only_type;
+    if (long_short) begin
+      o.type_index = next_short ? 0 : LONG_TYPE;
+      next_short   = !next_short;
+    end
     o.len = p_len[o.session][o.type_index];
     o.beats = (o.len + 7) / 8;
     o.commit = $urandom_range(0, 99) >= abort_percent;
@@ -721,6 +728,7 @@ module tb;
 
   task automatic mac_monitor();
     ready_log[cycle%LOG_DEPTH] = s_start_ready;
+    valid_log[cycle%LOG_DEPTH] = s_start_valid;
     if (tvalid && !wire_on) begin
       wire_on = 1;
       wire_cur = new();
@@ -1290,6 +1298,89 @@ module tb;
     drop_runs++;
   endtask
 
+  // 7. A request held behind a strategy that offers a start whenever it can,
+  // alternating 1,024-byte orders, which outlast the limit, with short ones
+  // that launch in their start cycle. The request is granted in the idle
+  // cycle after the long order's tlast and the short order's start is taken a
+  // cycle later, so the frame granted under the hold must be neither
+  // withdrawn nor cut. Two rounds run back to back, because a withdrawal
+  // would repeat after every order.
+  int held_runs[KINDS];
+  int held_pressed = 0;
+
+  task automatic held_after_tlast(int run, int kind);
+    int fi;
+    int ri;
+    int withdrawn_then;
+    longint asked;
+    longint tlast_at;
+    longint req_at;
+    longint ready_at;
+    quiesce();
+    mac_phase = run % PACE_PERIOD;
+    only_session = 0;
+    abort_percent = 0;
+    long_short = 1;
+    next_short = 0;
+    drive_mode = DRIVE_ALWAYS;
+    for (int round = 0; round < 2; round++) begin
+      wait_order_beat0(1);
+      fi = wire_log.size();
+      tick($urandom_range(0, 10));
+      asked = cycle;
+      withdrawn_then = withdrawn_req;
+      request(kind);
+      wait_req_frame(fi, 0, ri);
+      if (ri < 0) break;
+      tlast_at = wire_log[fi].last;
+      req_at   = wire_log[ri].first;
+      if (kind != KIND_FAST && tlast_at < asked + STARVE_LIMIT + WAIT_SLACK) continue;
+      held_runs[kind]++;
+      checks++;
+      if (ri != fi + 1)
+        error($sformatf(
+              "run %0d round %0d %s: %0d frame(s) went ahead of the held request",
+              run,
+              round,
+              kind_name(
+                  kind
+              ),
+              ri - fi - 1
+              ));
+      if (wire_log[ri].user)
+        error($sformatf("run %0d round %0d %s: held request was cut", run, round, kind_name(kind)));
+      if (withdrawn_req != withdrawn_then)
+        error($sformatf(
+              "run %0d round %0d %s: held request withdrawn %0d time(s)",
+              run,
+              round,
+              kind_name(
+                  kind
+              ),
+              withdrawn_req - withdrawn_then
+              ));
+
+      // No start before the grant, and count the rounds where one was waiting
+      ready_at = -1;
+      for (longint c = tlast_at + 1; c <= req_at + 2 && ready_at < 0; c++)
+      if (ready_log[c%LOG_DEPTH]) ready_at = c;
+      if (ready_at >= 0 && ready_at < req_at - 1)
+        error($sformatf(
+              "run %0d round %0d %s: order start ready %0d cycles after the tlast, request at +%0d",
+              run,
+              round,
+              kind_name(
+                  kind
+              ),
+              ready_at - tlast_at,
+              req_at - tlast_at
+              ));
+      if (ready_at >= 0 && valid_log[ready_at%LOG_DEPTH]) held_pressed++;
+    end
+    only_session = -1;
+    long_short   = 0;
+  endtask
+
   // Start to wire on an idle link
   task automatic idle_start(int run);
     int xi;
@@ -1437,6 +1528,15 @@ module tb;
     $display("retransmission cut after a close or an empty list, then cut again: %0d runs",
              drop_runs);
 
+    for (int k = 0; k < KINDS; k++) begin
+      held_runs[k] = 0;
+      for (int run = 0; run < PACE_PERIOD; run++) held_after_tlast(run, k);
+    end
+    quiesce();
+    $display(
+        "held request after the tlast, strategy always starting: %0d ACK, %0d RTO, %0d fast rounds, %0d with a start waiting",
+        held_runs[KIND_ACK], held_runs[KIND_RTO], held_runs[KIND_FAST], held_pressed);
+
     $display("request frames: %0d good, %0d cut on the wire, %0d grants in all", req_good, req_cut,
              attempts_req);
     $display("orders: %0d started, %0d sent, %0d aborted", orders_started, orders_sent,
@@ -1448,7 +1548,8 @@ module tb;
     if (errors == 0 && checks > 0 && idle_runs > 0 && fair_runs[0] > 0 && fair_runs[1] > 0 && wait_runs[KIND_RTO] > 0 &&
         wait_runs[KIND_ACK] > 0 && past_limit[KIND_RTO] > 0 && past_limit[KIND_ACK] > 0 && cut_runs[KIND_ACK] > 0 &&
         cut_runs[KIND_RTO] > 0 && cut_runs[KIND_FAST] > 0 && long_runs[KIND_RTO] > 0 &&
-        long_runs[KIND_FAST] > 0 && withdraw_runs > 0 && drop_runs > 0 && orders_sent > 0 && orders_aborted > 0)
+        long_runs[KIND_FAST] > 0 && withdraw_runs > 0 && drop_runs > 0 &&
+        held_runs[KIND_ACK] > 0 && held_runs[KIND_RTO] > 0 && held_runs[KIND_FAST] > 0 && held_pressed > 0 && orders_sent > 0 && orders_aborted > 0)
       $display("PASS tx_fair: %0d checks", checks);
     else $display("FAIL tx_fair: %0d errors, %0d checks", errors, checks);
     $finish;
