@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 22
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -I. --top rtx_buf_pages mtoe_ram_sp.v mtoe_rtx_buf_list.v rtx_buf_pages.sv
+prep -top rtx_buf_pages
+
+[files]
+../../rtl/mtoe_defs.vh
+../../rtl/mtoe_ram_sp.v
+../../rtl/mtoe_rtx_buf_list.v
+rtx_buf_pages.sv

@@ -1,0 +1,21 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -I. --top tx_arb_cut mtoe_tx_arb.v tx_arb_cut.sv
+prep -top tx_arb_cut
+
+[files]
+../../rtl/mtoe_defs.vh
+../../rtl/mtoe_tx_arb.v
+tx_arb_cut.sv

@@ -1,0 +1,39 @@
+#!/bin/sh
+# Runs every proof in dv/formal (prove and cover tasks) and prints one line per proof
+# usage: run_formal.sh BUILD
+build=$(realpath -m "$1")
+par=${PAR:-3}
+limit=${FORMAL_TIMEOUT:-280}
+command -v sby > /dev/null || { echo "FAIL  formal: sby not found"; exit 1; }
+rm -rf "$build/formal"
+mkdir -p "$build/formal"
+cd dv/formal || exit 1
+names=$(ls *.sby | sed 's/\.sby$//')
+
+# Every task of every proof, PAR at a time. A time-out leaves no PASS status.
+for name in $names; do printf '%s prove\n%s cover\n' "$name" "$name"; done |
+  xargs -P "$par" -L 1 sh -c \
+    "timeout $limit sby -f --prefix \"$build/formal/\$0\" \$0.sby \$1 > \"$build/formal/\$0_\$1.out\" 2>&1"
+
+fails=0
+for name in $names; do
+  prove=$(cat "$build/formal/${name}_prove/status" 2>/dev/null | cut -d' ' -f1)
+  cover=$(cat "$build/formal/${name}_cover/status" 2>/dev/null | cut -d' ' -f1)
+  engine=$(sed -n '/^\[engines\]/,/^\[/s/^prove: *//p' "$name.sby")
+  depth=$(sed -n 's/^prove: *depth *//p' "$name.sby")
+  case "$engine" in
+    abc\ pdr*) bound="unbounded" ;;
+    *) if grep -q '^prove: *mode prove' "$name.sby"; then bound="unbounded (k-induction, depth $depth)";
+       else bound="bounded, depth $depth"; fi ;;
+  esac
+  [ "$prove" = PASS ] || prove=${prove:-TIMEOUT}
+  [ "$cover" = PASS ] || cover=${cover:-TIMEOUT}
+  result=PASS
+  if [ "$prove" != PASS ] || [ "$cover" != PASS ]; then
+    result=FAIL
+    fails=$((fails + 1))
+  fi
+  printf '%-5s %-16s proof %-8s covers %-8s %s, %s\n' "$result" "$name" "$prove" "$cover" "$engine" "$bound"
+done
+echo "formal: $fails proof(s) not proved"
+[ "$fails" -eq 0 ]
