@@ -10,7 +10,7 @@ SEED      ?= 1
 FUZZ_FRAMES_LONG ?= 200000
 
 RTL      := $(sort $(wildcard $(REPO)/rtl/*.v)) $(sort $(wildcard $(REPO)/dv/macros/*.v))
-CHECKERS := $(sort $(wildcard $(REPO)/dv/checkers/*.sv))
+CHECKERS := $(sort $(wildcard $(REPO)/dv/checkers/*.sv $(REPO)/dv/checkers/formal/*.sv))
 TB_SRCS  := $(sort $(wildcard $(TB)/*.cpp $(TB)/model/*.cpp $(TB)/tests/*.cpp))
 TB_HDRS  := $(sort $(wildcard $(TB)/*.h $(TB)/model/*.h)) $(REPO)/sw/mtoe_regs.h
 MODEL_SRCS := $(TB)/net.cpp $(sort $(wildcard $(TB)/model/*.cpp)) $(TB)/check/model_check.cpp

@@ -6,3 +6,4 @@ dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_64x256.v
 dv/checkers/mtoe_rtx_buf_chk.sv
+dv/checkers/formal/mtoe_rtx_buf_pages_chk.sv

@@ -9,3 +9,5 @@ rtl/mtoe_rx_tcp_decide.v
 rtl/mtoe_rx_tcp.v
 dv/checkers/mtoe_rx_deliver_chk.sv
 dv/checkers/mtoe_rx_tcp_chk.sv
+dv/checkers/formal/mtoe_rx_tcp_forward_chk.sv
+dv/checkers/formal/mtoe_rx_deliver_order_chk.sv

@@ -7,3 +7,4 @@ rtl/mtoe_rx_tcp_queue.v
 rtl/mtoe_rx_tcp_decide.v
 rtl/mtoe_rx_tcp.v
 dv/checkers/mtoe_rx_tcp_chk.sv
+dv/checkers/formal/mtoe_rx_tcp_forward_chk.sv

@@ -13,3 +13,4 @@ dv/checkers/mtoe_tx_tmpl_chk.sv
 dv/checkers/mtoe_tx_frame_chk.sv
 dv/checkers/mtoe_tx_frame_window_chk.sv
 dv/checkers/mtoe_tx_arb_chk.sv
+dv/checkers/formal/mtoe_tx_arb_cut_chk.sv

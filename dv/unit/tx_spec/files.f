@@ -8,3 +8,4 @@ rtl/mtoe_tx_spec.v
 dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_32x46.v
 dv/checkers/mtoe_tx_spec_chk.sv
+dv/checkers/formal/mtoe_tx_spec_result_chk.sv

@@ -17,3 +17,5 @@ dv/macros/fakeregfile_32x46.v
 dv/checkers/mtoe_tx_spec_chk.sv
 dv/checkers/mtoe_tx_frame_chk.sv
 dv/checkers/mtoe_tx_arb_chk.sv
+dv/checkers/formal/mtoe_tx_spec_result_chk.sv
+dv/checkers/formal/mtoe_tx_arb_cut_chk.sv

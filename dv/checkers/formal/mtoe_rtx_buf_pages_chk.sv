@@ -1,0 +1,53 @@
+// Page conservation in the buffer lists, as proved in dv/formal/rtx_buf_pages.sv
+`include "mtoe_defs.vh"
+
+module mtoe_rtx_buf_pages_chk #(
+    parameter SESSIONS = `MTOE_SESSIONS,
+    parameter PAGES    = `MTOE_PAGES,
+    parameter PAGE_W   = 10
+) (
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic [SESSIONS*`MTOE_PAGE_CNT_W-1:0] buf_pages_used,
+    input logic [                     PAGE_W:0] free_len,
+    input logic [                          2:0] rsv_count,
+    input logic [                     PAGE_W:0] high_water,
+    input logic                                 commit_valid,
+    input logic [                          2:0] commit_count,
+    input logic                                 detach_valid,
+    input logic [         `MTOE_PAGE_CNT_W-1:0] detach_count
+);
+
+  localparam CNT_W = `MTOE_PAGE_CNT_W;
+
+  // Pages on a session list, free, reserved, never used or in flight
+  int owned;
+  int in_flight;
+  always_comb begin
+    owned = 0;
+    for (int s = 0; s < SESSIONS; s++) owned += int'(buf_pages_used[s*CNT_W+:CNT_W]);
+    in_flight = (commit_valid ? int'(commit_count) : 0) + (detach_valid ? int'(detach_count) : 0);
+  end
+
+  a_pages_conserved :
+  assert property (@(posedge clk) disable iff (rst)
+      owned + int'(free_len) + int'(rsv_count) + (PAGES - int'(high_water)) + in_flight == PAGES);
+
+endmodule
+
+bind mtoe_rtx_buf_list mtoe_rtx_buf_pages_chk #(
+    .SESSIONS(SESSIONS),
+    .PAGES   (PAGES),
+    .PAGE_W  (PAGE_W)
+) u_rtx_buf_pages_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .buf_pages_used(buf_pages_used),
+    .free_len      (free_len_reg),
+    .rsv_count     (rsv_count_reg),
+    .high_water    (high_water_reg),
+    .commit_valid  (commit_valid_reg),
+    .commit_count  (commit_count_reg),
+    .detach_valid  (detach_valid_reg),
+    .detach_count  (detach_count_reg)
+);

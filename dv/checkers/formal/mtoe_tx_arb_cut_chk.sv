@@ -1,0 +1,80 @@
+// Cut rules and the starvation hold, as proved in dv/formal/tx_arb_cut.sv
+`include "mtoe_defs.vh"
+
+module mtoe_tx_arb_cut_chk #(
+    parameter SESSIONS  = `MTOE_SESSIONS,
+    parameter SESSION_W = 5
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   ord_req,
+    input logic                   fs_valid,
+    input logic                   fs_ready,
+    input logic [  SESSION_W-1:0] fs_session,
+    input logic [`MTOE_STX_W-1:0] fs_kind,
+    input logic                   fs_cuttable,
+    input logic                   fs_end_valid,
+    input logic [  SESSION_W-1:0] fs_end_session,
+    input logic [`MTOE_STX_W-1:0] fs_end_kind,
+    input logic                   fs_end_cut,
+    input logic                   arb_hold,
+    input logic                   waiting
+);
+
+  localparam int HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
+
+  function automatic logic is_rtx(input logic [`MTOE_STX_W-1:0] kind);
+    return (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
+  endfunction
+
+  // Last end of each session and class
+  logic [SESSIONS-1:0] ctl_cut_last;
+  logic [SESSIONS-1:0] rtx_cut_last;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ctl_cut_last <= '0;
+      rtx_cut_last <= '0;
+    end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
+      if (is_rtx(fs_end_kind)) rtx_cut_last[fs_end_session] <= fs_end_cut;
+      else ctl_cut_last[fs_end_session] <= fs_end_cut;
+    end
+  end
+  wire offer_cut_last = is_rtx(fs_kind) ? rtx_cut_last[fs_session] : ctl_cut_last[fs_session];
+
+  // Cycles a request has waited without a grant
+  int  starve_count;
+  always_ff @(posedge clk) begin
+    if (rst || (fs_valid && fs_ready) || !waiting) starve_count <= 0;
+    else if (starve_count != HOLD_BOUND) starve_count <= starve_count + 1;
+  end
+
+  a_no_order_offer :
+  assert property (@(posedge clk) disable iff (rst)
+      fs_valid |-> fs_kind != `MTOE_STX_ORDER && !ord_req);
+  a_cut_once :
+  assert property (@(posedge clk) disable iff (rst) fs_valid && offer_cut_last |-> !fs_cuttable);
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      starve_count == HOLD_BOUND |-> arb_hold && !(fs_valid && fs_cuttable));
+
+endmodule
+
+bind mtoe_tx_arb mtoe_tx_arb_cut_chk #(
+    .SESSIONS (SESSIONS),
+    .SESSION_W(SESSION_W)
+) u_tx_arb_cut_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .ord_req       (ord_req),
+    .fs_valid      (fs_valid),
+    .fs_ready      (fs_ready),
+    .fs_session    (fs_session),
+    .fs_kind       (fs_kind),
+    .fs_cuttable   (fs_cuttable),
+    .fs_end_valid  (fs_end_valid),
+    .fs_end_session(fs_end_session),
+    .fs_end_kind   (fs_end_kind),
+    .fs_end_cut    (fs_end_cut),
+    .arb_hold      (arb_hold),
+    .waiting       (waiting)
+);
