@@ -51,6 +51,8 @@ module mtoe_rx_deliver_order_chk #(
   bit                         error_status;
   bit                         error_bytes;
   bit                         error_order;
+  event_t                     head;
+  verdict_t                   v;
 
   always_ff @(posedge clk) begin
     error_status <= 1'b0;
@@ -72,7 +74,7 @@ module mtoe_rx_deliver_order_chk #(
         events.push_back('{sev_session, sev_deliv, sev_deliv_seq, sev_deliv_end});
 
       if (vd_valid && events.size() != 0) begin
-        event_t head = events.pop_front();
+        head = events.pop_front();
         if (head.deliv) begin
           verdicts[head.session].push_back('{vd_good, head.seq, head.last});
         end else if (good_known[head.session] && vd_rcv_nxt != good_end[head.session]) begin
@@ -94,7 +96,7 @@ module mtoe_rx_deliver_order_chk #(
         end else if (verdicts[m_strat_tdest].size() == 0) begin
           error_status <= 1'b1;
         end else begin
-          verdict_t v = verdicts[m_strat_tdest].pop_front();
+          v = verdicts[m_strat_tdest].pop_front();
           if (m_strat_tuser != v.good) error_status <= 1'b1;
           if (v.good) begin
             if (bytes[m_strat_tdest] != int'(v.last - v.seq)) error_bytes <= 1'b1;
