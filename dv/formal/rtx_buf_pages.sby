@@ -6,11 +6,11 @@ cover
 prove: mode bmc
 prove: depth 22
 cover: mode cover
-cover: depth 20
+cover: depth 22
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -I. --top rtx_buf_pages mtoe_ram_sp.v mtoe_rtx_buf_list.v rtx_buf_pages.sv

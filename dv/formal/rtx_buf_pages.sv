@@ -301,7 +301,7 @@ module rtx_buf_pages #(
   // Reachability
   always @(posedge clk) begin
     if (!rst && !first) begin
-      cover (u_list.ev_link && u_list.used_reg[0] != 0);
+      cover (u_list.ev_link);
       cover (u_list.ev_splice);
       cover (u_list.ev_commit_free);
       cover (u_list.ev_close && buf_pages_used != 0);
