@@ -54,8 +54,8 @@ fail, and does.
        together. Head, tail and head SEQ in flops. Appends and splices of
        one session are serialised.
      - ``dv/unit/rtx_buf`` (commit against reclaim at every offset from -8
-       to +8 cycles), model run ``pipeline_dr3``. The formal proof of single
-       ownership is not written yet.
+       to +8 cycles), model run ``pipeline_dr3``, and the formal proof
+       ``rtx_buf_pages`` (single ownership, bounded at depth 22).
    * - DR-4
      - A segment with at most 8 payload bytes has one data beat, which is
        also its last beat and must carry the status. The status needs the

@@ -54,13 +54,37 @@ Targets not yet met or not measured
 * The fuzz target of 200,000 frames runs outside CI
   (``make -C dv/tb fuzz-long``). CI runs two seeds of 15,000 frames.
 
+Formal proofs not complete
+--------------------------
+
+* ``rtx_buf_pages`` is bounded at depth 22. abc pdr ran for six minutes
+  on the page count alone without converging, because the invariant
+  depends on the lists held in the link and record RAMs (the page count in
+  a head segment's record is never above its session's used count). The
+  depth covers a reservation fill, a commit and a four-page reclaim walk
+  with a second order started behind it, but not a detached list returning
+  after a long retransmission.
+* ``rx_deliver_order`` is bounded at depth 18. That is enough for one
+  frame to be delivered and closed with its status beat, but not for two
+  consecutive segments of one session, so the assertion that a good
+  segment starts where the previous one ended is exercised only by its
+  SVA copy in simulation. The formal environment also leaves out frames
+  that the parser drops after delivery has started, VLAN tags, payloads
+  over 16 bytes, and session state or window changes.
+* No liveness property is proved. That every accepted start gets a result
+  is proved as safety only (no result without a start, never two owed),
+  and the arbiter's bound is proved up to ``arb_hold`` rising. The grant
+  after that depends on the order controller and the frame engine.
+* ``tx_spec_result`` assumes that the frame engine asks for the checksum
+  once per launched frame and ends the frame after it, which is the rule
+  of the interface specification but is not proved of ``mtoe_tx_frame``.
+
 Features not yet built
 ----------------------
 
-* CI has lint, test and elab only. The coverage, formal and mutants
-  targets are not written, so there is no coverage figure, no SymbiYosys
-  proof (the single-ownership proof of the buffer among them) and no
-  mutant table. No cover points are collected.
+* CI has lint, test, elab and formal. The coverage and mutants targets
+  are not written, so there is no coverage figure and no mutant table. No
+  cover points are collected.
 * The gate-level check of the synthesized netlist (one top-level test,
   and Icarus from unknown values) is not written.
 * Simultaneous open is minimal: a bare SYN in SYN-SENT moves the session
@@ -75,6 +99,13 @@ Features not yet built
 Weaknesses
 ----------
 
+* The commit slot in ``mtoe_rtx_buf_list`` holds one commit while the
+  sequencer finishes a walk of up to nine cycles, and a second capture
+  would overwrite it. The next start waits for ``buf_rsv_ready``, and the
+  refill queues behind the waiting commit, so the order path cannot
+  produce that. The unbounded search did find it when ``buf_close_valid``
+  repeats for one closed session in every cycle, which the session engine
+  never sends.
 * The fairness hold counts the wait from the last grant of any frame, not
   per request, so several requests waiting behind a continuous stream of
   orders are served one frame per hold.

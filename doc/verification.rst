@@ -402,6 +402,117 @@ Longer runs use ``run_tests.py --only stress_mix --seed N --frames
 divergence, by calling ``mtoe_tb`` directly, so without the tshark
 step.
 
+Formal proofs
+-------------
+
+Five properties are proved with SymbiYosys at small sizes, where the
+solver can see every interleaving that simulation reaches only by chance.
+Each proof is a wrapper in ``dv/formal`` that instantiates one unit, drives
+its inputs freely (with the few environment rules listed below) and states
+the property as one-expression immediate assertions, with small auxiliary
+state where the property needs history. Each ``.sby`` file has two tasks:
+``prove`` and ``cover``. The cover task must reach every cover statement of
+the wrapper, which shows that the assertions are not met vacuously. The
+units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
+(``PAGE_W`` 6, because the page counters of the list are as wide as the
+64-page cap).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 43 22 18
+
+   * - Proof
+     - Property
+     - Environment
+     - Engine and depth
+   * - ``tx_arb_cut``
+     - ``mtoe_tx_arb`` never offers an order and never offers a frame
+       beside ``ord_req``. A frame whose previous attempt (same session and
+       class, seen on ``fs_end_*``) was cut is offered with ``fs_cuttable``
+       low. After a request has waited ``MTOE_STARVE_LIMIT`` + 1 cycles
+       without a grant, ``arb_hold`` is high and no offer is cuttable.
+     - None beyond reset.
+     - abc pdr, unbounded
+   * - ``tx_spec_result``
+     - ``mtoe_tx_spec`` gives a result only for an accepted start and
+       takes no start while a result is owed. An order whose first
+       strobe is an abort (or an abort and a commit in one cycle) gets no
+       ``cmt_valid``, every ``cmt_valid`` comes with ``ord_csum_go``, and an
+       order commits at most once. Because SND.NXT, the IP ID and the
+       buffer pages change only on ``cmt_valid``, an abort changes none of
+       them.
+     - The frame engine asks for the checksum once per launched frame and
+       ends the frame after it.
+     - abc pdr, unbounded
+   * - ``rx_tcp_forward``
+     - For a watched session (any of them), the word that the forward
+       stage of ``mtoe_rx_tcp`` takes (``f_word_raw``) is the last word
+       written for that session, including the write in the same cycle.
+       A second assertion keeps the SRAM word equal to that last write.
+     - None beyond reset. Every event input is free.
+     - smtbmc yices, k-induction, unbounded (induction depth 6)
+   * - ``rtx_buf_pages``
+     - In ``mtoe_rtx_buf_list``, pages on the session lists plus free,
+       reserved, never used and in-flight pages always equal ``PAGES``. A
+       shadow owner per page follows every list operation and checks the
+       page's current owner at each move (a reserved page taken by a
+       commit, a spliced page on its session, a popped page on the free
+       list), and its counts must match ``buf_pages_used``, the free
+       length, the reservation and the high-water mark. A commit waiting
+       in the slot is linked before the next one is captured.
+     - One order at a time, started with ``buf_rsv_ready`` and enough free
+       pages, committed at least 7 cycles after its start. A session closes
+       only after an OPEN, and OPENs are at least 8 cycles apart. Reclaims,
+       closes, retransmission reads and ``rr_done`` are free, so they meet
+       a commit of the same session at every offset.
+     - smtbmc bitwuzla, bounded, depth 22
+   * - ``rx_deliver_order``
+     - For a watched session, every status beat on the strategy stream
+       answers the verdict of its own segment with the same outcome. A
+       good segment carries exactly the bytes from its ``sev_deliv_seq`` to
+       its ``sev_deliv_end``, in order with no gap or duplicate (each
+       payload byte carries the low byte of its own SEQ), and starts where
+       the previous good segment ended.
+     - The parser side sends one frame at a time with gaps, the lookup
+       result with beat 4, the header event with beat 5 and the end event
+       one or two cycles after the last beat. Every frame passes the
+       parser, and the payload is 1 to 16 bytes. Sessions are ESTABLISHED
+       with a fixed window edge. Verdicts come in event order, and a good
+       one needs ``sev_deliv_seq`` equal to the modelled RCV.NXT.
+     - abc bmc3, bounded, depth 24
+
+``make formal`` runs ``dv/scripts/run_formal.sh``, which starts the prove
+and cover tasks of every proof, three tasks at a time (``PAR``), each under
+a time limit (``FORMAL_TIMEOUT``, 280 seconds). It prints one line per proof with its
+result, the engine and the depth, and fails on any proof or cover task that
+does not end PASS, a time-out included. The work folders are under
+``$(BUILD)/formal``.
+
+Each property also exists as concurrent SVA in ``dv/checkers/formal``,
+bound to the same module, so it runs in Verilator at full size:
+``mtoe_rtx_buf_pages_chk`` (page conservation), ``mtoe_tx_spec_result_chk``,
+``mtoe_tx_arb_cut_chk``, ``mtoe_rx_tcp_forward_chk`` (every session) and
+``mtoe_rx_deliver_order_chk``. The last one also covers frames that the
+parser drops after delivery has started, whose segments end bad without an
+event. The unit testbenches of those units and the top-level testbench
+load them.
+
+To check that the proofs can fail, each was run once against a copy of
+its unit with a one-line fault, and each failed: the control-frame cut-once
+flag ignored in ``fs_cuttable``, the abort strobe never taken, and the
+result never marked reported in ``mtoe_tx_spec``, forwarding switched off in
+``mtoe_rx_tcp``, the splice leaving the used count unchanged in the buffer
+list, and the first beat not shifted in ``mtoe_rx_deliver``. Two other
+faults in ``mtoe_tx_spec`` (commit winning a tie with abort, and no abort
+term in the go condition) passed, because the abort then blocks the go
+through the other term, so those two are equivalent to the design.
+
+What is not proved, and why, is listed in the known issues. In short, the
+two bounded proofs are not unbounded because their invariants depend on the
+linked lists in the page RAM and on the event queue, and no liveness
+property is proved (a result for every start, a grant within its bound)
+beyond the hold that the arbiter raises.
+
 Measured targets
 ----------------
 

@@ -45,6 +45,9 @@ macro-mapped build. `test` builds and runs every unit testbench in
 (Verilator harness in `dv/tb/` with its C++ reference model, and tshark
 checking both directions' pcap files). `elab` reads the whole design into
 Yosys and fails on any latch, loop, undriven or multiply driven net.
+`.ci/run` then runs `make formal`, the SymbiYosys proofs in `dv/formal/`
+at 2 sessions, which prints one line per proof and takes about five
+minutes (`doc/verification.rst`).
 
 Outside CI: `make model` runs the two Murphi models with rumur,
 `make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test, and
