@@ -13,11 +13,12 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -I. --top rtx_buf_pages mtoe_ram_sp.v mtoe_rtx_buf_list.v rtx_buf_pages.sv
+read_slang -DFORMAL -I. --top rtx_buf_pages mtoe_ram_sp.v mtoe_ram_1r1w.v mtoe_rtx_buf_list.v rtx_buf_pages.sv
 prep -top rtx_buf_pages
 
 [files]
 ../../rtl/mtoe_defs.vh
 ../../rtl/mtoe_ram_sp.v
+../../rtl/mtoe_ram_1r1w.v
 ../../rtl/mtoe_rtx_buf_list.v
 rtx_buf_pages.sv

@@ -12,10 +12,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. --top tx_arb_cut mtoe_tx_arb.v tx_arb_cut.sv
+read_slang -DFORMAL -I. --top tx_arb_cut mtoe_ram_1r1w.v mtoe_tx_arb.v tx_arb_cut.sv
 prep -top tx_arb_cut
 
 [files]
 ../../rtl/mtoe_defs.vh
+../../rtl/mtoe_ram_1r1w.v
 ../../rtl/mtoe_tx_arb.v
 tx_arb_cut.sv

@@ -1,4 +1,4 @@
-// Cut rules and the starvation hold of the transmit arbiter
+// Cut rules of the transmit arbiter
 `include "mtoe_defs.vh"
 
 module tx_arb_cut #(
@@ -38,9 +38,6 @@ module tx_arb_cut #(
     input wire                   fs_end_poison,
     input wire                   fs_end_sent
 );
-
-  localparam WAIT_W = 10;
-  localparam [WAIT_W-1:0] HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
 
   wire                     rr_req_valid;
   wire [    SESSION_W-1:0] rr_req_session;
@@ -123,7 +120,8 @@ module tx_arb_cut #(
     is_rtx = (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
   endfunction
 
-  // Last end of each session and class, as seen at the ports
+  // Last end of each session and class, as seen at the ports. A frame
+  // withdrawn before its first beat (cut, not sent) was not cut on the wire.
   reg [SESSIONS-1:0] ctl_cut_last;
   reg [SESSIONS-1:0] rtx_cut_last;
   always @(posedge clk) begin
@@ -131,19 +129,30 @@ module tx_arb_cut #(
       ctl_cut_last <= 0;
       rtx_cut_last <= 0;
     end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-      if (is_rtx(fs_end_kind)) rtx_cut_last[fs_end_session] <= fs_end_cut;
-      else ctl_cut_last[fs_end_session] <= fs_end_cut;
+      if (is_rtx(fs_end_kind)) rtx_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
+      else ctl_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
+    end
+  end
+
+  // The frame engine cuts or withdraws only a frame granted cuttable
+  reg [SESSIONS-1:0] ctl_granted_cuttable;
+  reg [SESSIONS-1:0] rtx_granted_cuttable;
+  always @(posedge clk) begin
+    if (rst) begin
+      ctl_granted_cuttable <= 0;
+      rtx_granted_cuttable <= 0;
+    end else if (fs_valid && fs_ready) begin
+      if (is_rtx(fs_kind)) rtx_granted_cuttable[fs_session] <= fs_cuttable;
+      else ctl_granted_cuttable[fs_session] <= fs_cuttable;
+    end
+  end
+  always @* begin
+    if (fs_end_valid && fs_end_cut && fs_end_kind != `MTOE_STX_ORDER) begin
+      assume (is_rtx(fs_end_kind) ? rtx_granted_cuttable[fs_end_session] :
+              ctl_granted_cuttable[fs_end_session]);
     end
   end
   wire offer_cut_last = is_rtx(fs_kind) ? rtx_cut_last[fs_session] : ctl_cut_last[fs_session];
-
-  // Cycles a request has waited without a grant
-  wire grant = fs_valid && fs_ready;
-  reg [WAIT_W-1:0] starve_count;
-  always @(posedge clk) begin
-    if (rst || grant || !u_arb.waiting) starve_count <= 0;
-    else if (starve_count != HOLD_BOUND) starve_count <= starve_count + 1'b1;
-  end
 
   always @(posedge clk) begin
     if (!rst && !first) begin
@@ -154,8 +163,6 @@ module tx_arb_cut #(
       // a frame cut once is offered uncuttable
       assert (!(fs_valid && fs_cuttable && offer_cut_last));
 
-      // hold and no cut once the wait passes the limit
-      assert (!(starve_count == HOLD_BOUND && !(arb_hold && (!fs_valid || !fs_cuttable))));
     end
   end
 

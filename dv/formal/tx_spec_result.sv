@@ -51,7 +51,7 @@ module tx_spec_result #(
   wire [     SESSION_W-1:0] m_result_session;
   wire [`MTOE_RESULT_W-1:0] m_result_code;
   wire [   `MTOE_SEQ_W-1:0] m_result_seq;
-  wire [      SESSIONS-1:0] order_ready;
+  wire [SESSIONS*`MTOE_TYPES-1:0] order_ready;
   wire                      ord_req;
   wire [     SESSION_W-1:0] ord_session;
   wire [  `MTOE_TYPE_W-1:0] ord_type;

@@ -17,6 +17,7 @@ module mtoe_tx_arb_cut_chk #(
     input logic [  SESSION_W-1:0] fs_end_session,
     input logic [`MTOE_STX_W-1:0] fs_end_kind,
     input logic                   fs_end_cut,
+    input logic                   fs_end_sent,
     input logic                   arb_hold,
     input logic                   waiting
 );
@@ -27,7 +28,7 @@ module mtoe_tx_arb_cut_chk #(
     return (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
   endfunction
 
-  // Last end of each session and class
+  // Last end of each session and class, a withdrawal not counted as a cut
   logic [SESSIONS-1:0] ctl_cut_last;
   logic [SESSIONS-1:0] rtx_cut_last;
   always_ff @(posedge clk) begin
@@ -35,8 +36,8 @@ module mtoe_tx_arb_cut_chk #(
       ctl_cut_last <= '0;
       rtx_cut_last <= '0;
     end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-      if (is_rtx(fs_end_kind)) rtx_cut_last[fs_end_session] <= fs_end_cut;
-      else ctl_cut_last[fs_end_session] <= fs_end_cut;
+      if (is_rtx(fs_end_kind)) rtx_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
+      else ctl_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
     end
   end
   wire offer_cut_last = is_rtx(fs_kind) ? rtx_cut_last[fs_session] : ctl_cut_last[fs_session];
@@ -75,6 +76,7 @@ bind mtoe_tx_arb mtoe_tx_arb_cut_chk #(
     .fs_end_session(fs_end_session),
     .fs_end_kind   (fs_end_kind),
     .fs_end_cut    (fs_end_cut),
+    .fs_end_sent   (fs_end_sent),
     .arb_hold      (arb_hold),
     .waiting       (waiting)
 );

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -I. --top tx_arb_hold mtoe_ram_1r1w.v mtoe_tx_arb.v tx_arb_hold.sv
+prep -top tx_arb_hold
+
+[files]
+../../rtl/mtoe_defs.vh
+../../rtl/mtoe_ram_1r1w.v
+../../rtl/mtoe_tx_arb.v
+tx_arb_hold.sv

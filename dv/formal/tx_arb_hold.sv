@@ -1,0 +1,169 @@
+// Starvation hold of the transmit arbiter
+`include "mtoe_defs.vh"
+
+module tx_arb_hold #(
+    parameter SESSIONS  = 2,
+    parameter SESSION_W = 1
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                   ord_req,
+    input wire                   ctl_valid,
+    input wire [  SESSION_W-1:0] ctl_session,
+    input wire [`MTOE_CTL_W-1:0] ctl_kind,
+    input wire [`MTOE_SEQ_W-1:0] ctl_seq,
+    input wire                   rtx_valid,
+    input wire [  SESSION_W-1:0] rtx_session,
+    input wire [`MTOE_RTX_W-1:0] rtx_kind,
+    input wire [`MTOE_SEQ_W-1:0] rtx_una,
+
+    input wire [              SESSIONS-1:0] tmpl_ready,
+    input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
+    input wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
+
+    input wire                    rr_req_ready,
+    input wire                    rr_desc_valid,
+    input wire                    rr_desc_found,
+    input wire [ `MTOE_SEQ_W-1:0] rr_desc_seq,
+    input wire [ `MTOE_LEN_W-1:0] rr_desc_len,
+    input wire [`MTOE_CSUM_W-1:0] rr_desc_sum,
+    input wire [`MTOE_TYPE_W-1:0] rr_desc_type,
+
+    input wire                   fs_ready,
+    input wire                   fs_end_valid,
+    input wire [  SESSION_W-1:0] fs_end_session,
+    input wire [`MTOE_STX_W-1:0] fs_end_kind,
+    input wire                   fs_end_cut,
+    input wire                   fs_end_poison,
+    input wire                   fs_end_sent
+);
+
+  localparam WAIT_W = 10;
+  localparam [WAIT_W-1:0] HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
+
+  wire                     rr_req_valid;
+  wire [    SESSION_W-1:0] rr_req_session;
+  wire [  `MTOE_SEQ_W-1:0] rr_req_una;
+  wire                     fs_valid;
+  wire [    SESSION_W-1:0] fs_session;
+  wire [  `MTOE_STX_W-1:0] fs_kind;
+  wire [`MTOE_FLAGS_W-1:0] fs_flags;
+  wire [ `MTOE_SLOT_W-1:0] fs_slot;
+  wire [  `MTOE_SEQ_W-1:0] fs_seq;
+  wire [  `MTOE_LEN_W-1:0] fs_len;
+  wire [ `MTOE_CSUM_W-1:0] fs_sum;
+  wire                     fs_cut;
+  wire                     fs_cuttable;
+  wire                     fs_rr_release;
+  wire                     txs_valid;
+  wire [    SESSION_W-1:0] txs_session;
+  wire [  `MTOE_STX_W-1:0] txs_kind;
+  wire                     arb_hold;
+
+  mtoe_tx_arb #(
+      .SESSIONS (SESSIONS),
+      .SESSION_W(SESSION_W)
+  ) u_arb (
+      .clk           (clk),
+      .rst           (rst),
+      .ord_req       (ord_req),
+      .ctl_valid     (ctl_valid),
+      .ctl_session   (ctl_session),
+      .ctl_kind      (ctl_kind),
+      .ctl_seq       (ctl_seq),
+      .rtx_valid     (rtx_valid),
+      .rtx_session   (rtx_session),
+      .rtx_kind      (rtx_kind),
+      .rtx_una       (rtx_una),
+      .tmpl_ready    (tmpl_ready),
+      .tcp_state     (tcp_state),
+      .tcp_snd_una   (tcp_snd_una),
+      .rr_req_valid  (rr_req_valid),
+      .rr_req_ready  (rr_req_ready),
+      .rr_req_session(rr_req_session),
+      .rr_req_una    (rr_req_una),
+      .rr_desc_valid (rr_desc_valid),
+      .rr_desc_found (rr_desc_found),
+      .rr_desc_seq   (rr_desc_seq),
+      .rr_desc_len   (rr_desc_len),
+      .rr_desc_sum   (rr_desc_sum),
+      .rr_desc_type  (rr_desc_type),
+      .fs_valid      (fs_valid),
+      .fs_ready      (fs_ready),
+      .fs_session    (fs_session),
+      .fs_kind       (fs_kind),
+      .fs_flags      (fs_flags),
+      .fs_slot       (fs_slot),
+      .fs_seq        (fs_seq),
+      .fs_len        (fs_len),
+      .fs_sum        (fs_sum),
+      .fs_cut        (fs_cut),
+      .fs_cuttable   (fs_cuttable),
+      .fs_rr_release (fs_rr_release),
+      .fs_end_valid  (fs_end_valid),
+      .fs_end_session(fs_end_session),
+      .fs_end_kind   (fs_end_kind),
+      .fs_end_cut    (fs_end_cut),
+      .fs_end_poison (fs_end_poison),
+      .fs_end_sent   (fs_end_sent),
+      .txs_valid     (txs_valid),
+      .txs_session   (txs_session),
+      .txs_kind      (txs_kind),
+      .arb_hold      (arb_hold)
+  );
+
+  // Reset first
+  reg first = 1'b1;
+  always @(posedge clk) first <= 1'b0;
+  always @* if (first) assume (rst);
+
+  // A frame is withdrawn only in the few cycles after its own grant
+  reg [2:0] since_grant;
+  reg       granted;
+  always @(posedge clk) begin
+    if (rst) begin
+      granted     <= 1'b0;
+      since_grant <= 3'd4;
+    end else if (fs_valid && fs_ready) begin
+      granted     <= 1'b1;
+      since_grant <= 3'd0;
+    end else if (since_grant != 3'd4) begin
+      since_grant <= since_grant + 1'b1;
+    end
+  end
+  wire withdrawal = fs_end_valid && fs_end_cut && !fs_end_sent;
+  always @* begin
+    if (withdrawal)
+      assume (granted && since_grant != 3'd0 && since_grant <= 3'd3 && !(fs_valid && fs_ready));
+  end
+
+  // Cycles a request has waited without a grant
+  wire grant = fs_valid && fs_ready;
+  reg [WAIT_W-1:0] starve_count;
+  always @(posedge clk) begin
+    if (rst || grant || !u_arb.waiting) starve_count <= 0;
+    else if (starve_count != HOLD_BOUND) starve_count <= starve_count + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      // our count never passes the unit's own wait or its shadow
+      assert (starve_count <= u_arb.wait_reg);
+      assert (!(granted && since_grant <= 3'd3 &&
+                starve_count >= u_arb.wait_shadow_reg && u_arb.wait_shadow_reg != HOLD_BOUND));
+
+      // hold and no cut once the wait passes the limit
+      assert (!(starve_count == HOLD_BOUND && !(arb_hold && (!fs_valid || !fs_cuttable))));
+    end
+  end
+
+  // Reachability
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      cover (starve_count == 5'd20 && fs_valid);
+      cover (fs_end_valid && fs_end_cut && !fs_end_sent && starve_count != 0);
+    end
+  end
+
+endmodule
