@@ -99,7 +99,10 @@ Formal proofs not complete
 * No liveness property is proved. That every accepted start gets a result
   is proved as safety only (no result without a start, never two owed),
   and the arbiter's bound is proved up to ``arb_hold`` rising. The grant
-  after that depends on the order controller and the frame engine.
+  after that depends on the order controller and the frame engine. The
+  hold proof counts the wait from the last grant, withdrawn or not, which
+  is weaker than the specification's rule that a withdrawn grant does not
+  restart the wait.
 * ``tx_spec_result`` assumes that the frame engine asks for the checksum
   once per launched frame and ends the frame after it, which is the rule
   of the interface specification but is not proved of ``mtoe_tx_frame``.

@@ -515,6 +515,7 @@ Formal proofs
 
 Five properties are proved with SymbiYosys at small sizes, where the
 solver can see every interleaving that simulation reaches only by chance.
+The arbiter's property is split into two proofs.
 Each proof is a wrapper in ``dv/formal`` that instantiates one unit, drives
 its inputs freely (with the few environment rules listed below) and states
 the property as one-expression immediate assertions, with small auxiliary
@@ -536,10 +537,18 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
    * - ``tx_arb_cut``
      - ``mtoe_tx_arb`` never offers an order and never offers a frame
        beside ``ord_req``. A frame whose previous attempt (same session and
-       class, seen on ``fs_end_*``) was cut is offered with ``fs_cuttable``
-       low. After a request has waited ``MTOE_STARVE_LIMIT`` + 1 cycles
-       without a grant, ``arb_hold`` is high and no offer is cuttable.
-     - None beyond reset.
+       class, seen on ``fs_end_*``) was cut on the wire is offered with
+       ``fs_cuttable`` low. A withdrawal (cut, not sent) does not count as
+       a cut.
+     - The frame engine cuts or withdraws only a frame that was granted
+       cuttable.
+     - abc pdr, unbounded
+   * - ``tx_arb_hold``
+     - Once a request has waited ``MTOE_STARVE_LIMIT`` + 1 cycles since the
+       last grant, ``arb_hold`` is high and no offer is cuttable. Two
+       helper assertions keep that count at or below the unit's wait
+       counter and its shadow.
+     - A withdrawal ends one to three cycles after its own grant.
      - abc pdr, unbounded
    * - ``tx_spec_result``
      - ``mtoe_tx_spec`` gives a result only for an accepted start and
@@ -607,7 +616,8 @@ load them.
 
 To check that the proofs can fail, each was run once against a copy of
 its unit with a one-line fault, and each failed: the control-frame cut-once
-flag ignored in ``fs_cuttable``, the abort strobe never taken, and the
+flag ignored in ``fs_cuttable``, ``arb_hold`` without its starvation term,
+the abort strobe never taken, and the
 result never marked reported in ``mtoe_tx_spec``, forwarding switched off in
 ``mtoe_rx_tcp``, the splice leaving the used count unchanged in the buffer
 list, and the first beat not shifted in ``mtoe_rx_deliver``. Two other
