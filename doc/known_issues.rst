@@ -82,13 +82,18 @@ Targets not yet met or not measured
 Formal proofs not complete
 --------------------------
 
-* ``rtx_buf_pages`` is bounded at depth 22. abc pdr ran for six minutes
+* ``rtx_buf_pages`` is bounded at depth 25. abc pdr ran for six minutes
   on the page count alone without converging, because the invariant
   depends on the lists held in the link and record RAMs (the page count in
   a head segment's record is never above its session's used count). The
-  depth covers a reservation fill, a commit and a four-page reclaim walk
-  with a second order started behind it, but not a detached list returning
-  after a long retransmission.
+  first splice is reached at step 22, so the depth holds a reservation
+  fill, one order committed and linked, and a reclaim of a short segment
+  with three cycles after it. It does not reach a four-page reclaim walk, a
+  second commit meeting a reclaim of its session (the DR-3 case, which the
+  buffer unit test and the SVA copy cover), or a detached list returning
+  after a retransmission. The cover task reaches a link and a splice. A
+  commit freed under a close and a close of a list with pages were reached
+  at step 16 in a separate cover run, which is too slow for CI.
 * ``rx_deliver_order`` is bounded at depth 18. That is enough for one
   frame to be delivered and closed with its status beat, but not for two
   consecutive segments of one session, so the assertion that a good

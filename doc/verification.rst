@@ -582,7 +582,7 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        only after an OPEN, and OPENs are at least 8 cycles apart. Reclaims,
        closes, retransmission reads and ``rr_done`` are free, so they meet
        a commit of the same session at every offset.
-     - smtbmc bitwuzla, bounded, depth 22
+     - smtbmc bitwuzla, bounded, depth 25
    * - ``rx_deliver_order``
      - For a watched session, every status beat on the strategy stream
        answers the verdict of its own segment with the same outcome. A
@@ -620,7 +620,7 @@ flag ignored in ``fs_cuttable``, ``arb_hold`` without its starvation term,
 the abort strobe never taken, and the
 result never marked reported in ``mtoe_tx_spec``, forwarding switched off in
 ``mtoe_rx_tcp``, the splice leaving the used count unchanged in the buffer
-list, and the first beat not shifted in ``mtoe_rx_deliver``. Two other
+list (caught at step 23), and the first beat not shifted in ``mtoe_rx_deliver``. Two other
 faults in ``mtoe_tx_spec`` (commit winning a tie with abort, and no abort
 term in the go condition) passed, because the abort then blocks the go
 through the other term, so those two are equivalent to the design.

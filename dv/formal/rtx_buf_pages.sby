@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 22
+prove: depth 25
 cover: mode cover
 cover: depth 22
 

@@ -303,8 +303,6 @@ module rtx_buf_pages #(
     if (!rst && !first) begin
       cover (u_list.ev_link);
       cover (u_list.ev_splice);
-      cover (u_list.ev_commit_free);
-      cover (u_list.ev_close && buf_pages_used != 0);
     end
   end
 
