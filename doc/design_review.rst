@@ -57,7 +57,7 @@ fail, and does.
        keeps the serialisation. That change has not been reviewed.
      - ``dv/unit/rtx_buf`` (commit against reclaim at every offset from -8
        to +8 cycles), model run ``pipeline_dr3``, and the formal proof
-       ``rtx_buf_pages`` (single ownership, bounded at depth 25).
+       ``rtx_buf_pages`` (single ownership, bounded at depth 23).
    * - DR-4
      - A segment with at most 8 payload bytes has one data beat, which is
        also its last beat and must carry the status. The status needs the

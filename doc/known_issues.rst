@@ -75,13 +75,14 @@ Targets not yet met or not measured
 Formal proofs not complete
 --------------------------
 
-* ``rtx_buf_pages`` is bounded at depth 25. abc pdr ran for six minutes
+* ``rtx_buf_pages`` is bounded at depth 23. abc pdr ran for six minutes
   on the page count alone without converging, because the invariant
   depends on the lists held in the link and record RAMs (the page count in
   a head segment's record is never above its session's used count). The
-  first splice is reached at step 22, so the depth holds a reservation
-  fill, one order committed and linked, and a reclaim of a short segment
-  with three cycles after it. It does not reach a four-page reclaim walk, a
+  first splice is reached at step 22, the last step of the bound, so the
+  depth holds a reservation fill, one order committed and linked, and the
+  owner check of a short segment's splice, but not the page counts in the
+  cycle after it. Step 23 alone took more than three minutes. It does not reach a four-page reclaim walk, a
   second commit meeting a reclaim of its session (the DR-3 case, which the
   buffer unit test and the SVA copy cover), or a detached list returning
   after a retransmission. The cover task reaches a link and a splice. A

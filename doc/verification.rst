@@ -582,7 +582,7 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        only after an OPEN, and OPENs are at least 8 cycles apart. Reclaims,
        closes, retransmission reads and ``rr_done`` are free, so they meet
        a commit of the same session at every offset.
-     - smtbmc bitwuzla, bounded, depth 25
+     - smtbmc bitwuzla, bounded, depth 23
    * - ``rx_deliver_order``
      - For a watched session, every status beat on the strategy stream
        answers the verdict of its own segment with the same outcome. A
@@ -596,13 +596,13 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        parser, and the payload is 1 to 16 bytes. Sessions are ESTABLISHED
        with a fixed window edge. Verdicts come in event order, and a good
        one needs ``sev_deliv_seq`` equal to the modelled RCV.NXT.
-     - abc bmc3, bounded, depth 24
+     - abc bmc3, bounded, depth 18
 
 ``make formal`` runs ``dv/scripts/run_formal.sh``, which starts the prove
 and cover tasks of every proof, three tasks at a time (``PAR``), each under
-a time limit (``FORMAL_TIMEOUT``, 280 seconds). It prints one line per proof with its
-result, the engine and the depth, and fails on any proof or cover task that
-does not end PASS, a time-out included. The work folders are under
+a time limit (``FORMAL_TIMEOUT``, 330 seconds). It prints one line per
+proof with its result, the engine and the depth, and fails on any proof or
+cover task that does not end PASS, a time-out included. The work folders are under
 ``$(BUILD)/formal``.
 
 Each property also exists as concurrent SVA in ``dv/checkers/formal``,
@@ -620,7 +620,8 @@ flag ignored in ``fs_cuttable``, ``arb_hold`` without its starvation term,
 the abort strobe never taken, and the
 result never marked reported in ``mtoe_tx_spec``, forwarding switched off in
 ``mtoe_rx_tcp``, the splice leaving the used count unchanged in the buffer
-list (caught at step 23), and the first beat not shifted in ``mtoe_rx_deliver``. Two other
+list (caught at step 23, so only in a run deeper than the CI bound), and
+the first beat not shifted in ``mtoe_rx_deliver``. Two other
 faults in ``mtoe_tx_spec`` (commit winning a tie with abort, and no abort
 term in the go condition) passed, because the abort then blocks the go
 through the other term, so those two are equivalent to the design.

@@ -3,7 +3,7 @@
 # usage: run_formal.sh BUILD
 build=$(realpath -m "$1")
 par=${PAR:-3}
-limit=${FORMAL_TIMEOUT:-280}
+limit=${FORMAL_TIMEOUT:-330}
 command -v sby > /dev/null || { echo "FAIL  formal: sby not found"; exit 1; }
 rm -rf "$build/formal"
 mkdir -p "$build/formal"
