@@ -214,8 +214,8 @@ frame that ends in the same cycle. The transmit header is
 after it, and the checksum beat is beat 6 in all four variants (TCP
 checksum at bytes 50 and 51, or 54 and 55 with VLAN).
 
-An order starts in cycle t. Its session and type address the template RAM
-in the same cycle, and beat 0 is on the MAC interface in t+2 when the link
+An order starts in cycle t. Its session addresses the control slot of the
+template RAM and its type selects the length entry in the same cycle, and beat 0 is on the MAC interface in t+2 when the link
 is idle. Payload beats are taken one per cycle from t on and summed as
 they arrive. Beats 0 to 15 are staged in byte-enabled flops, the rest in a
 128 x 64 regfile, so orders of up to 1,024 bytes fit. A late field (beat
@@ -591,11 +591,15 @@ Memories
      - 64 x 64 bits
      - ``fakeregfile_128x64``
      - 1R1W
+   * - Exception queue
+     - 128 x 64 bits
+     - ``fakeregfile_128x64``
+     - 1R1W
 
 Anything else of 4,096 bits or less stays in flops. The IP ID table, the
-list heads, the counters, the session engine's receive window parameter
-and its published TS.Recent are the exceptions, because each is only ever
-touched one word a cycle. The list heads and the counters replace about
+list heads, the counters, the arbiter's RST sequence numbers, the session
+engine's receive window parameter and its published TS.Recent are the
+exceptions, because each is only ever touched one word a cycle. The list heads and the counters replace about
 1,300 and 1,100 flops, and the two session engine regfiles about 2,000.
 Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the

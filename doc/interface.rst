@@ -385,7 +385,7 @@ Readiness
 ~~~~~~~~~
 
 ``order_ready[s*4 + t]`` is high when session s is ESTABLISHED or
-CLOSE-WAIT, its control and order templates are built, no CLOSE is pending,
+CLOSE-WAIT, its control template is built, no CLOSE is pending,
 and a message of type t has room under three limits: 64 pages on the
 session's list, the free pages of the pool, and the peer's window
 (SND.NXT + length within SND.UNA + SND.WND). Each page holds 256 bytes and
@@ -811,8 +811,9 @@ Only one command is in progress at a time.
   ``bld_ws_ok`` allows it. OPEN and BUILD set both high, and the rebuild
   before a SYN-ACK sets them to what the peer's SYN carried. With
   ``bld_full`` high it builds the control slot with the settled options.
-  ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
-  cycle before ``bld_done``. A SYN-ACK must not be requested before the
+  ``tr_vlan``, ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift``
+  change in the cycle before ``bld_done``, ``tr_vlan`` on every build and
+  the others on the build of their own slot. A SYN-ACK must not be requested before the
   rebuild's ``bld_done``. Builds take the port in this order: the running
   command, SYN-ACK rebuilds, then builds after the handshake.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
@@ -824,7 +825,8 @@ Only one command is in progress at a time.
   one-cycle ``hev_done`` with ``hev_refuse`` and, for READBACK, the
   ``rb_*`` snapshot taken in the decide stage of the event.
 
-``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
+``mtoe_rx_tcp`` answers the segment that establishes the connection (the
+peer's SYN-ACK, or in a simultaneous open its ACK or SYN-ACK) with a
 one-cycle ``est_*`` pulse carrying the settled options, and
 ``mtoe_conn_mgr`` then builds the control slot and sets
 ``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
@@ -976,9 +978,11 @@ is queued, so a build started after a write always sees it. Template reads
 run at most a few beats ahead of the MAC, and a held checksum beat reuses
 its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
 therefore leaves more free cycles than the parameter bus can fill at one
-write in two cycles, so the queue cannot overflow. A MAC that takes a beat
-every cycle can overflow it under a long burst of parameter writes. and ``fs_*`` passes the next frame from the arbiter to
-the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+write in two cycles. A MAC that takes a beat every cycle can fill the
+queue under a long burst of parameter writes, and then ``prm_ready`` is
+low and the register block holds the write until it is taken.
+
+``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 

@@ -264,8 +264,8 @@ the running command ends, its own opcode and result replace it.
        unless it has a lookup entry. Otherwise the SYN template is built,
        SND.NXT is set to the ISN, the buffer opens the session, and the
        session engine sends the SYN. ``tmpl_ready`` is cleared and is set
-       again once the handshake has settled and the control and order
-       templates are built. Only then can the session's bits of
+       again once the handshake has settled and the control template is
+       built. Only then can the session's bits of
        ``order_ready`` rise (see below).
    * - 4
      - CLOSE
