@@ -385,7 +385,7 @@ Readiness
 ~~~~~~~~~
 
 ``order_ready[s*4 + t]`` is high when session s is ESTABLISHED or
-CLOSE-WAIT, its control and order templates are built, no CLOSE is pending,
+CLOSE-WAIT, its control template is built, no CLOSE is pending,
 and a message of type t has room under three limits: 64 pages on the
 session's list, the free pages of the pool, and the peer's window
 (SND.NXT + length within SND.UNA + SND.WND). Each page holds 256 bytes and
@@ -434,6 +434,70 @@ section 2.3). A segment without a timestamp option on a connection that
 uses timestamps is accepted. TS.Recent is updated from a segment whose
 TSval is not older than TS.Recent and whose SEQ is at or before RCV.NXT
 (RFC 7323 section 4.3).
+
+Handshake and closing rules
+---------------------------
+
+These rules add to RFC 9293 section 3.10.7 as the engine applies it, for
+the cases where the RFC leaves a choice or where the engine differs from a
+plain reading.
+
+A SYN without ACK received in SYN-SENT starts a simultaneous open. The
+session moves to SYN-RECEIVED with RCV.NXT = SEG.SEQ + 1, takes the peer's
+MSS, window scale and TSval as for a SYN-ACK, sets SND.WND from the SYN's
+window (never scaled) and restarts the RTO. The engine then rebuilds the
+SYN slot with only the options agreed with the peer and sends a SYN-ACK
+from it: SEQ = ISS, ACK = RCV.NXT, flags SYN and ACK, TSecr = TS.Recent
+when timestamps are agreed, window scale only when both sides sent it, and
+MSS. While the session is in SYN-RECEIVED:
+
+* an RTO expiry sends the SYN-ACK again and backs the RTO off;
+* any segment that would be answered with an ACK (PAWS, outside the
+  window, ACK beyond SND.NXT) is answered with the SYN-ACK instead, for
+  example a retransmission of the peer's SYN;
+* an acceptable ACK that acknowledges our SYN (SEG.ACK = ISS + 1) moves
+  the session to ESTABLISHED and sets SND.WND, SND.WL1 and SND.WL2 from it.
+  Delivery decides at header time, while the session is still in
+  SYN-RECEIVED, so data carried on this ACK is not delivered. It is
+  dropped as OUT_OF_ORDER with a duplicate ACK, and the peer sends it
+  again;
+* the peer's own SYN-ACK (SEG.SEQ + 1 = RCV.NXT, no data, no FIN) is taken
+  as that ACK. Its window is not scaled, and an ACK is sent for it;
+* a segment with ACK at or below ISS is answered with a RST whose SEQ is
+  that SEG.ACK, as in RFC 9293.
+
+In each case the session reaches ESTABLISHED exactly as from SYN-SENT, and
+the control slot is built with the agreed options before
+``order_ready`` rises. A SYN-ACK still waiting to be sent when the session
+leaves SYN-RECEIVED is not sent.
+
+In TIME-WAIT, a segment with FIN and without SYN or RST whose FIN is at
+RCV.NXT - 1 (the peer's FIN again, with or without its data) is
+acknowledged and restarts the 2 MSL timer. It is not counted as a drop.
+PAWS still applies to it first. Any other unacceptable segment in
+TIME-WAIT is answered with an ACK and dropped as SEQ_WINDOW, and leaves
+the timer alone.
+
+An ACK below SND.UNA - MAX.SND.WND is dropped as ACK_INVALID and
+answered with a challenge ACK (RFC 5961 section 5.2), within the same
+budget as the challenge ACKs for RST and SYN (``CHACK`` per 1,000 TSval ticks,
+RFC 5961 section 7). The segment changes no state.
+
+A FIN occupies one sequence number, which must lie inside the receive
+window (RCV.NXT + RCV.WND as decided, right edge excluded). When a segment's
+data ends exactly on the right edge, its FIN lies one past it. The data is
+accepted, the FIN is not, the session stays in its state and an ACK for
+the new RCV.NXT is sent at once. The same immediate ACK is sent whenever a
+FIN arrives on accepted data but is not taken. The peer then retransmits
+the FIN. For example, with RCV.NXT = 1000 and a window of 100, a segment
+at SEQ 1000 with 99 bytes and FIN is accepted whole (RCV.NXT becomes
+1100), while one with 100 bytes and FIN leaves RCV.NXT at 1100 without the
+FIN.
+
+FIN-WAIT-2 runs the long timer with the ``TIME_WAIT`` interval. It is
+armed on entering FIN-WAIT-2 and restarted by every segment whose data is
+accepted in FIN-WAIT-2. Segments without accepted data (pure ACKs,
+out-of-order data) do not restart it.
 
 Registers
 ---------
@@ -593,7 +657,18 @@ Where requests meet
    * - ABORT or peer RST while a retransmission of the session is sent
      - The session is CLOSED at once, but its list returns to the free list
        only after the retransmission frame ends, so no page being read is
-       handed to the next order.
+       handed to the next order. The frame is not ended early. An order
+       start cuts it under the usual rules, and the cut frame is not sent
+       again.
+   * - Control or retransmission request and the close of its session
+     - A request still waiting in the arbiter when the published state of
+       its session shows CLOSED is dropped, including one whose frame was
+       cut and not yet resent. Only the RST owed on ABORT or on the retry
+       limit is still sent. A request that arrives with CLOSED already
+       published is dropped the same way. A dropped request takes its cut
+       with it, so the first frame of the session's next connection can
+       be cut. A retransmission read that finds nothing left to send also
+       drops the request and its cut.
    * - FIN-WAIT-2 with no FIN from the peer
      - The session closes when the long timer, armed with the
        ``TIME_WAIT`` interval on entering FIN-WAIT-2, expires.
@@ -622,7 +697,11 @@ Unit boundaries
 
 Each per-session field has one owner. The owner publishes a copy in flops,
 updated in the cycle after its own write, and other units read only that
-copy. Any other unit changes owned state by sending a request, and a
+copy. A field that is only ever read for one session at a time can be
+published in a 1R1W regfile instead, written in the same cycle as the
+flops would be. A read presented in cycle t returns the word in t+1, and a
+read in the cycle of a write returns the old value, so the reader sees
+what it would have sampled from flops in cycle t. Any other unit changes owned state by sending a request, and a
 request that was decided on another unit's state carries the value it was
 decided on so the owner can tell whether it is still current.
 
@@ -646,9 +725,11 @@ Published state
      - ``mtoe_rx_tcp``
      - RCV.NXT + RCV.WND, the right edge of the receive window. It never
        moves left, so a stale copy is a conservative edge.
-   * - ``tcp_ts_recent``
+   * - ``ts_rd_*``
      - ``mtoe_rx_tcp``
-     - TS.Recent, stamped as TSecr.
+     - TS.Recent, stamped as TSecr, in a regfile. ``mtoe_tx_frame`` reads
+       it with ``ts_rd_valid`` and ``ts_rd_session`` and gets
+       ``ts_rd_data`` one cycle later.
    * - ``tcp_snd_una``
      - ``mtoe_rx_tcp``
      - SND.UNA. In SYN-SENT it is the ISN.
@@ -673,6 +754,10 @@ Published state
      - ``mtoe_conn_mgr``
      - The control slot of the session is built for the
        current connection. Cleared by OPEN.
+   * - ``synack_ready``
+     - ``mtoe_conn_mgr``
+     - The SYN slot holds the options agreed with the peer, so a SYN-ACK
+       can be sent from it. Cleared by OPEN.
    * - ``conn_closing``
      - ``mtoe_conn_mgr``
      - CLOSE has been requested. No new order is started on the session.
@@ -726,9 +811,11 @@ Only one command is in progress at a time.
   ``bld_ws_ok`` allows it. OPEN and BUILD set both high, and the rebuild
   before a SYN-ACK sets them to what the peer's SYN carried. With
   ``bld_full`` high it builds the control slot with the settled options.
-  ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
-  cycle before ``bld_done``. A SYN-ACK must not be requested before the
-  rebuild's ``bld_done``.
+  ``tr_vlan``, ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift``
+  change in the cycle before ``bld_done``, ``tr_vlan`` on every build and
+  the others on the build of their own slot. A SYN-ACK must not be requested before the
+  rebuild's ``bld_done``. Builds take the port in this order: the running
+  command, SYN-ACK rebuilds, then builds after the handshake.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
@@ -738,10 +825,16 @@ Only one command is in progress at a time.
   one-cycle ``hev_done`` with ``hev_refuse`` and, for READBACK, the
   ``rb_*`` snapshot taken in the decide stage of the event.
 
-``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
+``mtoe_rx_tcp`` answers the segment that establishes the connection (the
+peer's SYN-ACK, or in a simultaneous open its ACK or SYN-ACK) with a
 one-cycle ``est_*`` pulse carrying the settled options, and
 ``mtoe_conn_mgr`` then builds the control slot and sets
-``tmpl_ready``.
+``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
+pulse with the agreed options. ``mtoe_conn_mgr`` then rebuilds the SYN
+slot with them and sets the session's ``synack_ready`` bit, which OPEN
+clears. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
+and ``mtoe_tx_arb`` sends it only while the session is in SYN-RECEIVED
+and its ``synack_ready`` bit is set.
 
 Receive path
 ~~~~~~~~~~~~
@@ -793,8 +886,10 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
      - ``mtoe_tx_arb``
      - A control segment (``MTOE_CTL_*``). ACK requests of one session merge
        into one frame. Duplicate ACKs are counted, up to three owed. RST
-       carries its SEQ in ``ctl_seq``. Every control frame carries the
-       RCV.NXT and window current at send time.
+       carries its SEQ in ``ctl_seq``. SYN and SYNACK set one flag, and
+       the frame takes flags SYN and ACK when the session is SYN-RECEIVED
+       at send time. Every control frame carries the RCV.NXT and window
+       current at send time.
    * - ``rtx_*``
      - ``mtoe_tx_arb``
      - Retransmit the first segment ending beyond ``rtx_una`` (FAST or RTO),
@@ -883,9 +978,11 @@ is queued, so a build started after a write always sees it. Template reads
 run at most a few beats ahead of the MAC, and a held checksum beat reuses
 its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
 therefore leaves more free cycles than the parameter bus can fill at one
-write in two cycles, so the queue cannot overflow. A MAC that takes a beat
-every cycle can overflow it under a long burst of parameter writes. and ``fs_*`` passes the next frame from the arbiter to
-the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+write in two cycles. A MAC that takes a beat every cycle can fill the
+queue under a long burst of parameter writes, and then ``prm_ready`` is
+low and the register block holds the write until it is taken.
+
+``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 
