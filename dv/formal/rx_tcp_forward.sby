@@ -13,13 +13,14 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. --top rx_tcp_forward mtoe_fifo.v mtoe_ram_sp.v mtoe_rx_tcp_queue.v mtoe_rx_tcp_decide.v mtoe_rx_tcp.v rx_tcp_forward.sv
+read_slang -DFORMAL -I. --top rx_tcp_forward mtoe_fifo.v mtoe_ram_sp.v mtoe_ram_1r1w.v mtoe_rx_tcp_queue.v mtoe_rx_tcp_decide.v mtoe_rx_tcp.v rx_tcp_forward.sv
 prep -top rx_tcp_forward
 
 [files]
 ../../rtl/mtoe_defs.vh
 ../../rtl/mtoe_fifo.v
 ../../rtl/mtoe_ram_sp.v
+../../rtl/mtoe_ram_1r1w.v
 ../../rtl/mtoe_rx_tcp_queue.v
 ../../rtl/mtoe_rx_tcp_decide.v
 ../../rtl/mtoe_rx_tcp.v

@@ -39,6 +39,8 @@ module rx_tcp_forward #(
     input wire [`MTOE_TEV_W-1:0] tev_kind,
     input wire tev_limit,
     input wire [SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt,
+    input wire ts_rd_valid,
+    input wire [SESSION_W-1:0] ts_rd_session,
 
     input wire [SESSION_W-1:0] watch
 );
@@ -64,13 +66,17 @@ module rx_tcp_forward #(
   wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state;
   wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt;
   wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim;
-  wire [SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent;
   wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una;
   wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim;
+  wire [`MTOE_TS_W-1:0] ts_rd_data;
   wire est_valid;
   wire [SESSION_W-1:0] est_session;
   wire est_ts_ok;
   wire est_ws_ok;
+  wire synrcv_valid;
+  wire [SESSION_W-1:0] synrcv_session;
+  wire synrcv_ts_ok;
+  wire synrcv_ws_ok;
   wire ctl_valid;
   wire [SESSION_W-1:0] ctl_session;
   wire [`MTOE_CTL_W-1:0] ctl_kind;
@@ -130,6 +136,8 @@ module rx_tcp_forward #(
       .tev_kind(tev_kind),
       .tev_limit(tev_limit),
       .frame_snd_nxt(frame_snd_nxt),
+      .ts_rd_valid(ts_rd_valid),
+      .ts_rd_session(ts_rd_session),
       .sev_ready(sev_ready),
       .vd_valid(vd_valid),
       .vd_session(vd_session),
@@ -149,13 +157,17 @@ module rx_tcp_forward #(
       .tcp_state(tcp_state),
       .tcp_rcv_nxt(tcp_rcv_nxt),
       .tcp_rcv_lim(tcp_rcv_lim),
-      .tcp_ts_recent(tcp_ts_recent),
       .tcp_snd_una(tcp_snd_una),
       .tcp_snd_lim(tcp_snd_lim),
+      .ts_rd_data(ts_rd_data),
       .est_valid(est_valid),
       .est_session(est_session),
       .est_ts_ok(est_ts_ok),
       .est_ws_ok(est_ws_ok),
+      .synrcv_valid(synrcv_valid),
+      .synrcv_session(synrcv_session),
+      .synrcv_ts_ok(synrcv_ts_ok),
+      .synrcv_ws_ok(synrcv_ws_ok),
       .ctl_valid(ctl_valid),
       .ctl_session(ctl_session),
       .ctl_kind(ctl_kind),
