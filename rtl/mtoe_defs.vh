@@ -145,6 +145,7 @@
 `define MTOE_TCMD_TIME_WAIT 4'd9
 `define MTOE_TCMD_LONG_STOP 4'd10
 `define MTOE_TCMD_CLEAR 4'd11
+`define MTOE_TCMD_KEEPALIVE_AGAIN 4'd12
 
 // Timer expiry events to the session engine
 `define MTOE_TEV_W 2

@@ -194,6 +194,11 @@ module mtoe_rx_tcp #(
   reg [WSCALE_W-1:0] d_prm_wscale_reg;
   reg d_prm_wnd_set_reg;
 
+  // Segment accepted since the last keepalive expiry, kept beside the word.
+  // Events reach decide at least two cycles apart, so the next one on the
+  // session always reads the updated bit and no forwarding is needed.
+  reg [SESSIONS-1:0] peer_heard_reg;
+
   // Challenge-ACK budget
   reg [CHACK_W-1:0] chack_count_reg;
   reg [TS_W-1:0] chack_start_reg;
@@ -602,6 +607,7 @@ module mtoe_rx_tcp #(
   wire n_recovering;
   wire [1:0] n_dup_count;
   wire n_ack_owed;
+  wire n_peer_heard;
 
   wire dc_vd_valid;
   wire dc_vd_good;
@@ -671,6 +677,7 @@ module mtoe_rx_tcp #(
       .recovering     (d_recovering),
       .dup_count      (d_dup_count),
       .ack_owed       (d_ack_owed),
+      .peer_heard     (peer_heard_reg[d_session]),
       .seq_eq_rcv     (d_seq_eq_rcv),
       .seq_ge_rcv     (d_seq_ge_rcv),
       .seq_before_rcv (d_seq_before_rcv),
@@ -732,6 +739,7 @@ module mtoe_rx_tcp #(
       .n_recovering   (n_recovering),
       .n_dup_count    (n_dup_count),
       .n_ack_owed     (n_ack_owed),
+      .n_peer_heard   (n_peer_heard),
       .vd_valid       (dc_vd_valid),
       .vd_good        (dc_vd_good),
       .ctl_valid      (dc_ctl_valid),
@@ -849,6 +857,14 @@ module mtoe_rx_tcp #(
       f_valid_reg <= take;
       d_valid_reg <= f_valid_reg;
       w_valid_reg <= d_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      peer_heard_reg <= {SESSIONS{1'b0}};
+    end else if (d_valid_reg) begin
+      peer_heard_reg[d_session] <= n_peer_heard;
     end
   end
 

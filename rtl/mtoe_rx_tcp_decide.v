@@ -57,6 +57,7 @@ module mtoe_rx_tcp_decide #(
     input wire                      recovering,
     input wire [               1:0] dup_count,
     input wire                      ack_owed,
+    input wire                      peer_heard,
 
     // Compares from the decode stage
     input wire                   seq_eq_rcv,
@@ -124,6 +125,7 @@ module mtoe_rx_tcp_decide #(
     output reg                       n_recovering,
     output reg  [               1:0] n_dup_count,
     output reg                       n_ack_owed,
+    output reg                       n_peer_heard,
 
     // Requests
     output reg                                vd_valid,
@@ -216,6 +218,7 @@ module mtoe_rx_tcp_decide #(
   reg want_challenge;
   reg conn_reset;
   reg keepalive_rearm;
+  reg keepalive_again;
   reg long_restart;
   reg [BASE_SLOTS-1:0] base_tcmd_valid;
   reg [BASE_SLOTS*TCMD_W-1:0] base_tcmd_op;
@@ -277,6 +280,7 @@ module mtoe_rx_tcp_decide #(
     n_recovering       = recovering;
     n_dup_count        = dup_count;
     n_ack_owed         = ack_owed;
+    n_peer_heard       = peer_heard;
 
     vd_valid           = 1'b0;
     vd_good            = 1'b0;
@@ -341,6 +345,7 @@ module mtoe_rx_tcp_decide #(
     want_challenge     = 1'b0;
     conn_reset         = 1'b0;
     keepalive_rearm    = 1'b0;
+    keepalive_again    = 1'b0;
     long_restart       = 1'b0;
 
     case (kind)
@@ -752,10 +757,28 @@ module mtoe_rx_tcp_decide #(
             end
           end
           `MTOE_TEV_KEEPALIVE: begin
+            // The limit was counted by the timers, which may not yet have
+            // seen the restart of a segment taken since. Such a segment
+            // leaves peer_heard set, and we send a probe instead of the abort.
+            n_peer_heard = 1'b0;
             if ((state == `MTOE_ST_ESTABLISHED) || (state == `MTOE_ST_CLOSE_WAIT)) begin
-              ctl_valid       = 1'b1;
-              ctl_kind        = `MTOE_CTL_KEEPALIVE;
-              keepalive_rearm = 1'b1;
+              if (tev_limit && !peer_heard) begin
+                ctl_valid        = 1'b1;
+                ctl_kind         = `MTOE_CTL_RST;
+                ctl_seq_from_nxt = 1'b1;
+                n_state          = `MTOE_ST_CLOSED;
+                buf_close        = 1'b1;
+                base_tcmd_valid  = 3'b001;
+                base_tcmd_op     = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
+                exc_valid        = 1'b1;
+                exc_code         = `MTOE_EXC_RETRY_LIMIT;
+                exc_from_una     = 1'b1;
+              end else begin
+                ctl_valid       = 1'b1;
+                ctl_kind        = `MTOE_CTL_KEEPALIVE;
+                keepalive_rearm = 1'b1;
+                keepalive_again = 1'b1;
+              end
             end
           end
           default: begin
@@ -781,9 +804,13 @@ module mtoe_rx_tcp_decide #(
     // Long timer: TIME-WAIT length on entering FIN-WAIT-2 or TIME-WAIT,
     // otherwise a keepalive restart for a live connection. While the timers
     // run window probes, KEEPALIVE only leaves the keepalive enabled, so the
-    // restart never moves a probe.
+    // restart never moves a probe. The restart after our own probe is
+    // KEEPALIVE_AGAIN, which keeps the count of unanswered probes.
+    if ((kind == EV_SEG) && keepalive_rearm) begin
+      n_peer_heard = 1'b1;
+    end
     long_tcmd_valid = 1'b0;
-    long_tcmd_op    = `MTOE_TCMD_KEEPALIVE;
+    long_tcmd_op    = keepalive_again ? `MTOE_TCMD_KEEPALIVE_AGAIN : `MTOE_TCMD_KEEPALIVE;
     if (((n_state == `MTOE_ST_FIN_WAIT_2) || (n_state == `MTOE_ST_TIME_WAIT)) &&
         ((n_state != state) || long_restart)) begin
       long_tcmd_valid = 1'b1;

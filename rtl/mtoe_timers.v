@@ -6,7 +6,9 @@
 // scanner's regfiles. The RTO is kept as a base value (the initial RTO or
 // the last estimate) in a regfile and a doubling count in flops. Expiries
 // found by the scanner set pending bits that are handed to the session
-// engine one at a time on tev_*.
+// engine one at a time on tev_*. Keepalive expiries are counted per session
+// until the peer is heard from again, so the one past the RETRY limit can
+// be flagged like the last RTO.
 `include "mtoe_defs.vh"
 
 module mtoe_timers #(
@@ -115,6 +117,7 @@ module mtoe_timers #(
 
   // Per-session counts
   reg [BACKOFF_W-1:0] backoff_reg[0:SESSIONS-1];
+  reg [BACKOFF_W-1:0] keep_count_reg[0:SESSIONS-1];
   reg [SHIFT_W-1:0] rto_shift_reg[0:SESSIONS-1];
 
   // Input registers
@@ -177,7 +180,8 @@ module mtoe_timers #(
   wire is_rtt = cmd_valid && (cmd_op == `MTOE_TCMD_RTT_ACK);
   wire is_delack_arm = cmd_valid && (cmd_op == `MTOE_TCMD_DELACK_ARM);
   wire is_delack_stop = cmd_valid && (cmd_op == `MTOE_TCMD_DELACK_STOP);
-  wire is_keepalive = cmd_valid && (cmd_op == `MTOE_TCMD_KEEPALIVE);
+  wire is_heard = cmd_valid && (cmd_op == `MTOE_TCMD_KEEPALIVE);
+  wire is_keepalive = is_heard || (cmd_valid && (cmd_op == `MTOE_TCMD_KEEPALIVE_AGAIN));
   wire is_time_wait = cmd_valid && (cmd_op == `MTOE_TCMD_TIME_WAIT);
   wire is_long_stop = cmd_valid && (cmd_op == `MTOE_TCMD_LONG_STOP);
   wire is_clear = cmd_valid && (cmd_op == `MTOE_TCMD_CLEAR);
@@ -493,6 +497,12 @@ module mtoe_timers #(
   wire out_long = !out_rto && pend_long_reg[out_pick];
   wire [BACKOFF_W:0] out_count = {1'b0, backoff_reg[out_pick]} + 1'b1;
 
+  // A RETRY of zero counts as one, so at least one probe goes out
+  wire out_keep = out_long && !long_tw_reg[out_pick] && !long_probe_reg[out_pick];
+  wire [BACKOFF_W-1:0] keep_limit = (cfg_retry_limit == 8'd0) ? 8'd1 : cfg_retry_limit;
+  wire [BACKOFF_W-1:0] out_keep_count = keep_count_reg[out_pick];
+  wire out_keep_limit = out_keep && (out_keep_count >= keep_limit);
+
   always @(posedge clk) begin
     if (rst) begin
       tev_valid_reg <= 1'b0;
@@ -502,7 +512,7 @@ module mtoe_timers #(
     end else if (out_load) begin
       tev_valid_reg   <= 1'b1;
       tev_session_reg <= out_pick;
-      tev_limit_reg   <= out_rto && (out_count >= {1'b0, cfg_retry_limit});
+      tev_limit_reg   <= (out_rto && (out_count >= {1'b0, cfg_retry_limit})) || out_keep_limit;
       if (out_rto) begin
         tev_kind_reg <= `MTOE_TEV_RTO;
       end else if (out_long) begin
@@ -639,7 +649,7 @@ module mtoe_timers #(
         delack_armed = delack_armed & ~cmd_bit;
         pend_delack  = pend_delack & ~cmd_bit;
       end
-      `MTOE_TCMD_KEEPALIVE: begin
+      `MTOE_TCMD_KEEPALIVE, `MTOE_TCMD_KEEPALIVE_AGAIN: begin
         keep_on = keep_on | cmd_bit;
         long_tw = long_tw & ~cmd_bit;
         hit = cmd_bit & ~long_probe;
@@ -720,16 +730,29 @@ module mtoe_timers #(
 
   // RTO base and counts. Any advance of SND.UNA (stop or restart) ends a
   // run of expiries, but only a new estimate or INIT undoes the doubling.
+  // A keepalive run ends at any long-timer command other than
+  // KEEPALIVE_AGAIN. The command comes after the hand-off in the cycle, so
+  // it wins on the same session.
+  wire keep_count_clear = is_init || is_clear || is_heard || is_time_wait || is_long_stop;
+  wire keep_count_full = (out_keep_count == {BACKOFF_W{1'b1}});
   integer r;
 
   always @(posedge clk) begin
     if (rst) begin
       rto_on_init_reg <= {SESSIONS{1'b1}};
       for (r = 0; r < SESSIONS; r = r + 1) begin
-        backoff_reg[r]   <= {BACKOFF_W{1'b0}};
-        rto_shift_reg[r] <= {SHIFT_W{1'b0}};
+        backoff_reg[r]    <= {BACKOFF_W{1'b0}};
+        rto_shift_reg[r]  <= {SHIFT_W{1'b0}};
+        keep_count_reg[r] <= {BACKOFF_W{1'b0}};
       end
     end else begin
+      if (out_load && out_keep && !keep_count_full) begin
+        keep_count_reg[out_pick] <= out_keep_count + 1'b1;
+      end
+      if (keep_count_clear) begin
+        keep_count_reg[cmd_session] <= {BACKOFF_W{1'b0}};
+      end
+
       if (est_apply) begin
         rto_on_init_reg[est_session] <= 1'b0;
         rto_shift_reg[est_session]   <= {SHIFT_W{1'b0}};

@@ -1,4 +1,6 @@
 // Expiry handshake and RTO bounds at mtoe_timers
+`include "mtoe_defs.vh"
+
 module mtoe_timers_chk #(
     parameter SESSION_W = 5
 ) (
@@ -28,6 +30,11 @@ module mtoe_timers_chk #(
   ) && $stable(
       tev_limit
   ));
+
+  // Only RTO and keepalive expiries carry the retry limit
+  a_limit_kind :
+  assert property (@(posedge clk) disable iff (rst)
+    tev_valid && tev_limit |-> tev_kind == `MTOE_TEV_RTO || tev_kind == `MTOE_TEV_KEEPALIVE);
 
   // Every RTO update lands inside the configured range
   logic range_ok;

@@ -821,7 +821,7 @@ module tb;
     want_no_tcmds();
     timer(`MTOE_TEV_KEEPALIVE, 1);
     want_ctl(`MTOE_CTL_KEEPALIVE);
-    want_tcmds({`MTOE_TCMD_KEEPALIVE});
+    want_tcmds({`MTOE_TCMD_KEEPALIVE_AGAIN});
     timer(`MTOE_TEV_TIME_WAIT, 1);
     want_no_ctl();
     want_no_tcmds();
@@ -1422,7 +1422,7 @@ module tb;
 
     timer(`MTOE_TEV_KEEPALIVE, 16);
     want_ctl(`MTOE_CTL_KEEPALIVE);
-    want_tcmds({`MTOE_TCMD_KEEPALIVE});
+    want_tcmds({`MTOE_TCMD_KEEPALIVE_AGAIN});
 
     seg(16, r, u, 16'd1000, F_ACK);
     want_no_ctl();
@@ -1478,7 +1478,7 @@ module tb;
     r = r + 1;
     timer(`MTOE_TEV_KEEPALIVE, 16);
     want_ctl(`MTOE_CTL_KEEPALIVE);
-    want_tcmds({`MTOE_TCMD_KEEPALIVE});
+    want_tcmds({`MTOE_TCMD_KEEPALIVE_AGAIN});
     seg(16, r, u, 16'd1000, F_ACK);
     want_tcmds({`MTOE_TCMD_KEEPALIVE});
     host(`MTOE_HEV_CLOSE, 16, 0);
@@ -1501,6 +1501,99 @@ module tb;
     seg(17, 32'h000E_2001, 32'h000D_1001, 16'd1000, F_ACK);
     want_state(17, `MTOE_ST_FIN_WAIT_1);
     want_no_tcmds();
+    timer(`MTOE_TEV_KEEPALIVE, 17, 1);
+    want_no_ctl();
+    want_no_tcmds();
+    check(o_exc.size() == 0, $sformatf("%0d unexpected exceptions", o_exc.size()));
+    want_state(17, `MTOE_ST_FIN_WAIT_1);
+
+    keepalive_limit();
+  endtask
+
+  // The keepalive expiry flagged at the retry limit aborts like the last
+  // RTO, unless a segment was accepted since the previous keepalive expiry
+  task automatic keepalive_limit();
+    logic [31:0] r;
+    logic [31:0] u;
+
+    scene = "keepalive limit";
+    establish(28, 32'h0023_1000, 32'h0024_2000, 0);
+    r = 32'h0024_2001;
+    u = 32'h0023_1001;
+    timer(`MTOE_TEV_KEEPALIVE, 28);
+    want_ctl(`MTOE_CTL_KEEPALIVE);
+    want_tcmds({`MTOE_TCMD_KEEPALIVE_AGAIN});
+    set_snd_nxt(28, u + 40);
+    timer(`MTOE_TEV_KEEPALIVE, 28, 1);
+    want_ctl(`MTOE_CTL_RST, u + 40, 1);
+    want_state(28, `MTOE_ST_CLOSED);
+    want_tcmds({`MTOE_TCMD_CLEAR});
+    check(o_close == 1, "keepalive limit closes the buffer");
+    want_exc({
+             change_record(28, `MTOE_ST_ESTABLISHED, `MTOE_ST_CLOSED),
+             event_record(`MTOE_EXC_RETRY_LIMIT, 28, u)
+             });
+
+    // The SYN-ACK counts as heard, so a limit on the first expiry probes
+    scene = "keepalive limit after a segment";
+    establish(29, 32'h0025_1000, 32'h0026_2000, 0);
+    r = 32'h0026_2001;
+    u = 32'h0025_1001;
+    timer(`MTOE_TEV_KEEPALIVE, 29, 1);
+    want_ctl(`MTOE_CTL_KEEPALIVE);
+    want_tcmds({`MTOE_TCMD_KEEPALIVE_AGAIN});
+    check(o_exc.size() == 0, $sformatf("%0d unexpected exceptions", o_exc.size()));
+
+    // dropped segments are not heard
+    seg(29, r + 30000, u, 16'd1000, F_ACK);
+    want_drop(`MTOE_DROP_SEQ_WINDOW);
+    seg(29, r, u + 1, 16'd1000, F_ACK);
+    want_drop(`MTOE_DROP_ACK_INVALID);
+    timer(`MTOE_TEV_KEEPALIVE, 29, 1);
+    want_ctl(`MTOE_CTL_RST);
+    want_state(29, `MTOE_ST_CLOSED);
+
+    // A segment back to back with the limit expiry: the expiry reads the
+    // bit the segment has just written
+    scene = "keepalive limit behind a segment";
+    establish(30, 32'h0027_1000, 32'h0028_2000, 0);
+    r = 32'h0028_2001;
+    u = 32'h0027_1001;
+    timer(`MTOE_TEV_KEEPALIVE, 30);
+    want_tcmds({`MTOE_TCMD_KEEPALIVE_AGAIN});
+    clear_obs();
+    fork
+      put_seg(30, r, u, 16'd1000, F_ACK, 0, 0, 0, 0, 0, 0);
+      begin
+        @(negedge clk);
+        put_timer(`MTOE_TEV_KEEPALIVE, 30, 1);
+      end
+    join
+    settle();
+    want_ctl(`MTOE_CTL_KEEPALIVE);
+    want_tcmds({`MTOE_TCMD_KEEPALIVE, `MTOE_TCMD_KEEPALIVE_AGAIN});
+    want_state(30, `MTOE_ST_ESTABLISHED);
+    check(o_exc.size() == 0, $sformatf("%0d unexpected exceptions", o_exc.size()));
+    timer(`MTOE_TEV_KEEPALIVE, 30, 1);
+    want_ctl(`MTOE_CTL_RST);
+    want_state(30, `MTOE_ST_CLOSED);
+
+    // CLOSE-WAIT aborts the same way
+    scene = "keepalive limit in CLOSE-WAIT";
+    establish(31, 32'h0029_1000, 32'h002A_2000, 0);
+    r = 32'h002A_2001;
+    u = 32'h0029_1001;
+    seg(31, r, u, 16'd1000, F_ACK | F_FIN);
+    want_state(31, `MTOE_ST_CLOSE_WAIT);
+    timer(`MTOE_TEV_KEEPALIVE, 31);
+    want_ctl(`MTOE_CTL_KEEPALIVE);
+    timer(`MTOE_TEV_KEEPALIVE, 31, 1);
+    want_ctl(`MTOE_CTL_RST, u, 1);
+    want_state(31, `MTOE_ST_CLOSED);
+    want_exc({
+             change_record(31, `MTOE_ST_CLOSE_WAIT, `MTOE_ST_CLOSED),
+             event_record(`MTOE_EXC_RETRY_LIMIT, 31, u)
+             });
   endtask
 
   // Random streams: the same events back to back and spaced out must give the same requests

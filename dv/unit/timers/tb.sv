@@ -606,6 +606,69 @@ module tb;
     tcmd(17, `MTOE_TCMD_CLEAR);
     expect_quiet(50, "probe");
 
+    // Unanswered keepalives: the expiry after RETRY probes carries the
+    // limit, and so does every later one until the peer is heard again
+    align();
+    t0 = m_ts;
+    tcmd(18, `MTOE_TCMD_KEEPALIVE);
+    for (int n = 1; n <= RETRY + 2; n++) begin
+      expect_tev(18, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, n > RETRY, $sformatf("keepalive %0d", n
+                 ));
+      align();
+      t0 = m_ts;
+      tcmd(18, (n == RETRY + 2) ? `MTOE_TCMD_KEEPALIVE : `MTOE_TCMD_KEEPALIVE_AGAIN);
+    end
+    expect_tev(18, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, 0, "keepalive after the peer");
+
+    // TIME-WAIT ends the run
+    align();
+    t0 = m_ts;
+    tcmd(18, `MTOE_TCMD_KEEPALIVE_AGAIN);
+    expect_tev(18, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, 0, "keepalive before time-wait");
+    align();
+    t0 = m_ts;
+    tcmd(18, `MTOE_TCMD_TIME_WAIT);
+    expect_tev(18, `MTOE_TEV_TIME_WAIT, t0 + TIME_WAIT, 1, 0, "time-wait in a run");
+    for (int n = 1; n <= RETRY + 1; n++) begin
+      align();
+      t0 = m_ts;
+      tcmd(18, `MTOE_TCMD_KEEPALIVE_AGAIN);
+      expect_tev(18, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, n > RETRY, $sformatf(
+                 "keepalive %0d after time-wait", n));
+    end
+
+    // Window probes neither count nor end the run
+    align();
+    t0 = m_now;
+    tcmd(18, `MTOE_TCMD_KEEPALIVE_AGAIN);
+    wnd_blocked[18] = 1'b1;
+    expect_tev(18, `MTOE_TEV_KEEPALIVE, t0 + RTO_INIT, 0, 0, "probe in a run");
+    tcmd(18, `MTOE_TCMD_KEEPALIVE_AGAIN);
+    align();
+    t0 = m_ts;
+    wnd_blocked[18] = 1'b0;
+    expect_tev(18, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, 1, "keepalive after probe in a run");
+    tcmd(18, `MTOE_TCMD_LONG_STOP);
+    align();
+    t0 = m_ts;
+    tcmd(18, `MTOE_TCMD_KEEPALIVE_AGAIN);
+    expect_tev(18, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, 0, "keepalive after long stop");
+    tcmd(18, `MTOE_TCMD_CLEAR);
+
+    // A RETRY of zero still lets one probe out
+    cfg_retry_limit = 8'd0;
+    align();
+    t0 = m_ts;
+    tcmd(19, `MTOE_TCMD_KEEPALIVE);
+    expect_tev(19, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, 0, "retry 0, first keepalive");
+    align();
+    t0 = m_ts;
+    tcmd(19, `MTOE_TCMD_KEEPALIVE_AGAIN);
+    expect_tev(19, `MTOE_TEV_KEEPALIVE, t0 + KEEPALIVE, 1, 1, "retry 0, second keepalive");
+    tcmd(19, `MTOE_TCMD_CLEAR);
+    cfg_retry_limit = 8'(RETRY);
+    expect_quiet(50, "keepalive count");
+
     // Rearm a timer whose old deadline is long past, at every phase of the
     // scanner; the old deadline must never fire the new arming
     for (int k = 0; k < 2 * SESSIONS; k++) begin
@@ -671,6 +734,7 @@ module tb;
       localparam int RANDOM_CYCLES = 150_000;
       localparam int STALE_CYCLES = 6;
       localparam int LATE_SLACK = SEEN_LIMIT + 16;
+      localparam int RANDOM_KEEPALIVE = 6;
       bit armed[RANDOM_SESSIONS][3];
       int unsigned deadline[RANDOM_SESSIONS][3];
       bit on_ts[RANDOM_SESSIONS][3];
@@ -681,12 +745,18 @@ module tb;
       int backoff[RANDOM_SESSIONS];
       longint stop_at;
       int fired;
+      int keep_count[RANDOM_SESSIONS];
+      bit keep_unsure[RANDOM_SESSIONS];
+      int keep_limits;
+      int again_session;
 
       for (int s = 0; s < RANDOM_SESSIONS; s++) begin
         tcmd(s, `MTOE_TCMD_INIT);
         model_rto[s] = RTO_INIT;
-        backoff[s]   = 0;
+        backoff[s] = 0;
         time_wait[s] = 0;
+        keep_count[s] = 0;
+        keep_unsure[s] = 0;
         for (int t = 0; t < 3; t++) begin
           armed[s][t]   = 0;
           changed[s][t] = cycle;
@@ -694,9 +764,13 @@ module tb;
           on_ts[s][t]   = (t == 2);
         end
       end
+      // A short keepalive, so that runs of unanswered probes reach the limit
+      cfg_keepalive = RANDOM_KEEPALIVE;
       step(200);
       events.delete();
-      fired   = 0;
+      fired = 0;
+      keep_limits = 0;
+      again_session = -1;
       stop_at = cycle + RANDOM_CYCLES;
 
       while (cycle < stop_at) begin
@@ -723,6 +797,22 @@ module tb;
             end
             if (t == 0) begin
               check(ev.limit == (backoff[ev.session] + 1 >= RETRY), "random: retry limit flag");
+            end else if (t == 1) begin
+              check(!ev.limit, "random: limit flag on a delayed ACK");
+            end else if (time_wait[ev.session]) begin
+              check(!ev.limit, "random: limit flag on TIME-WAIT");
+            end else begin
+              // the session engine answers a keepalive with a probe and KEEPALIVE_AGAIN
+              if (!keep_unsure[ev.session]) begin
+                check(ev.limit == (keep_count[ev.session] >= RETRY), $sformatf(
+                      "random: keepalive limit flag %0d after %0d probes",
+                      ev.limit,
+                      keep_count[ev.session]
+                      ));
+                if (ev.limit) keep_limits++;
+              end
+              keep_count[ev.session]++;
+              again_session = ev.session;
             end
             armed[ev.session][t]   = 0;
             changed[ev.session][t] = cycle;
@@ -734,6 +824,9 @@ module tb;
                  t,
                  armed[ev.session][t] ? "not due" : "disarmed"
                  ));
+          end else if (ev.kind == `MTOE_TEV_KEEPALIVE) begin
+            // a late expiry may or may not have been counted before the command
+            keep_unsure[ev.session] = 1;
           end
         end
 
@@ -755,6 +848,16 @@ module tb;
         end
 
         // Next command, or a quiet cycle, with dense and sparse stretches
+        if (again_session >= 0) begin
+          s = again_session;
+          again_session = -1;
+          armed[s][2] = 1;
+          deadline[s][2] = m_ts + RANDOM_KEEPALIVE;
+          changed[s][2] = cycle;
+          due_at[s][2] = -1;
+          tcmd(s, `MTOE_TCMD_KEEPALIVE_AGAIN);
+          continue;
+        end
         if ($urandom % (((cycle / 3000) % 2 == 0) ? 3 : 80) != 0) begin
           step();
           continue;
@@ -809,28 +912,40 @@ module tb;
           changed[s][1] = cycle;
           tcmd(s, `MTOE_TCMD_DELACK_STOP);
         end else if (pick < 82) begin
+          // KEEPALIVE after a segment, KEEPALIVE_AGAIN after a probe
+          value = $urandom % 3;
           armed[s][2] = 1;
-          deadline[s][2] = m_ts + KEEPALIVE;
+          deadline[s][2] = m_ts + RANDOM_KEEPALIVE;
           changed[s][2] = cycle;
           due_at[s][2] = -1;
           time_wait[s] = 0;
-          tcmd(s, `MTOE_TCMD_KEEPALIVE);
+          if (value != 0) begin
+            keep_count[s]  = 0;
+            keep_unsure[s] = 0;
+          end
+          tcmd(s, (value != 0) ? `MTOE_TCMD_KEEPALIVE : `MTOE_TCMD_KEEPALIVE_AGAIN);
         end else if (pick < 88) begin
           armed[s][2] = 1;
           deadline[s][2] = m_ts + TIME_WAIT;
           changed[s][2] = cycle;
           due_at[s][2] = -1;
           time_wait[s] = 1;
+          keep_count[s] = 0;
+          keep_unsure[s] = 0;
           tcmd(s, `MTOE_TCMD_TIME_WAIT);
         end else if (pick < 94) begin
-          armed[s][2]   = 0;
+          armed[s][2] = 0;
           changed[s][2] = cycle;
+          keep_count[s] = 0;
+          keep_unsure[s] = 0;
           tcmd(s, `MTOE_TCMD_LONG_STOP);
         end else if (pick < 97) begin
           for (int t = 0; t < 3; t++) begin
             armed[s][t]   = 0;
             changed[s][t] = cycle;
           end
+          keep_count[s]  = 0;
+          keep_unsure[s] = 0;
           tcmd(s, `MTOE_TCMD_CLEAR);
         end else begin
           for (int t = 0; t < 3; t++) begin
@@ -838,12 +953,16 @@ module tb;
             changed[s][t] = cycle;
           end
           model_rto[s] = RTO_INIT;
-          backoff[s]   = 0;
+          backoff[s] = 0;
+          keep_count[s] = 0;
+          keep_unsure[s] = 0;
           tcmd(s, `MTOE_TCMD_INIT);
         end
       end
       check(fired > 200, $sformatf("random: only %0d expiries", fired));
-      $display("random: %0d expiries checked", fired);
+      check(keep_limits > 0, "random: no keepalive reached the limit");
+      $display("random: %0d expiries checked, %0d at the keepalive limit", fired, keep_limits);
+      cfg_keepalive = KEEPALIVE;
       for (int s = 0; s < RANDOM_SESSIONS; s++) tcmd(s, `MTOE_TCMD_CLEAR);
       step(20);
       events.delete();
