@@ -499,6 +499,18 @@ armed on entering FIN-WAIT-2 and restarted by every segment whose data is
 accepted in FIN-WAIT-2. Segments without accepted data (pure ACKs,
 out-of-order data) do not restart it.
 
+In ESTABLISHED and CLOSE-WAIT the long timer is the keepalive (RFC 9293
+section 3.8.4). Every segment that passes the sequence and ACK checks
+restarts it with the ``KEEPALIVE`` interval, the peer's ACK of a probe
+included, and each expiry sends a keepalive probe and restarts it. When
+``RETRY`` probes in a row have gone unanswered, the next keepalive expiry
+aborts the connection as the RTO does at its retry limit. A RST with SEQ =
+SND.NXT is sent, the session moves to CLOSED, its pages return to the free
+list and one RETRY_LIMIT record with SND.UNA is raised. A ``RETRY`` of 0
+is taken as 1. For example, with ``KEEPALIVE`` = 40 and ``RETRY`` = 3, a
+peer that falls silent at TSval tick 0 gets probes at ticks 40, 80 and 120
+and the RST at tick 160, each within the timer's resolution.
+
 Registers
 ---------
 
@@ -669,6 +681,12 @@ Where requests meet
    * - Timer expiry and the ACK that cancels it
      - The session engine re-checks the expiry against its current state,
        so an RTO expiry with nothing outstanding does nothing.
+   * - Keepalive expiry at the retry limit and a segment from the peer
+     - The session engine decides events in the order it takes them. If it
+       accepted a segment of the session after the previous keepalive
+       expiry, the expiry at the limit sends a probe instead of the abort,
+       because the count may have been taken before the segment's restart
+       reached the timers.
    * - Delayed ACK and a commit
      - The commit cancels the delayed ACK only if RCV.NXT still equals the
        ACK number the order frame carried.
@@ -897,9 +915,11 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
        SND.UNA for the RTT sample.
 
 ``mtoe_timers`` sends expiries to the session engine as ``tev_*``
-(valid/ready), with ``tev_limit`` set on the RTO expiry that reaches the
-retry limit. The session engine re-checks every expiry against its
-current state, so a stale one does nothing.
+(valid/ready), with ``tev_limit`` set on the RTO or keepalive expiry that
+reaches the retry limit. The session engine re-checks every expiry against
+its current state, so a stale one does nothing. It restarts the keepalive
+with KEEPALIVE for a segment from the peer and with KEEPALIVE_AGAIN after
+its own probe, and only KEEPALIVE_AGAIN leaves the probe count running.
 
 Order path
 ~~~~~~~~~~

@@ -10,17 +10,13 @@ a unit testbench), so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. These top-level tests fail against the
-current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
+Every unit testbench passes. This top-level test fails against the
+current RTL and is listed as ``fail`` in ``dv/tests/tests.txt``:
 
 * ``return_cut``: after an ABORT while the session's RTO retransmission
   is on the wire, an order start on another session two cycles later
   did not cut that retransmission and waited 264 cycles for it (round 1).
   The rounds with no delay and four cycles of delay cut it.
-* ``keepalive_abort``: keepalives into a silent peer go on without end.
-  The specification gives no limit for unanswered keepalives, so the test
-  expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
-  one is written.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's

@@ -124,7 +124,8 @@ With the reset values a tick is 1 us and a TSval tick is 1 ms.
      - RW
      - 8
      - [7:0] consecutive RTO expiries, with no advance of SND.UNA between
-       them, that abort the connection.
+       them, that abort the connection. The same number of unanswered
+       keepalive probes aborts it at the next keepalive expiry.
    * - 0x044
      - ``CHACK``
      - RW
@@ -509,6 +510,13 @@ RTO up to ``RTO_MAX`` and keeps it until the next sample. The RTO expiry
 that is the ``RETRY``-th since SND.UNA last advanced (an RTO stop or
 restart) is flagged as the retry limit, and the session engine aborts the
 connection.
+
+Keepalive expiries are counted per session. The count starts again when
+the keepalive is restarted for a segment from the peer, and on TIME-WAIT,
+a long-timer stop or a close, but not when the session engine restarts it
+after its own probe. The keepalive expiry that finds ``RETRY`` expiries
+already counted (at least one) is flagged as the retry limit as well.
+Window-probe expiries are neither counted nor flagged.
 
 While the transmit side reports a session as blocked only by the peer's
 window, its long timer fires every RTO as a window probe. When the window
