@@ -385,7 +385,7 @@ Readiness
 ~~~~~~~~~
 
 ``order_ready[s*4 + t]`` is high when session s is ESTABLISHED or
-CLOSE-WAIT, its control and order templates are built, no CLOSE is pending,
+CLOSE-WAIT, its control template is built, no CLOSE is pending,
 and a message of type t has room under three limits: 64 pages on the
 session's list, the free pages of the pool, and the peer's window
 (SND.NXT + length within SND.UNA + SND.WND). Each page holds 256 bytes and
@@ -669,7 +669,18 @@ Where requests meet
    * - ABORT or peer RST while a retransmission of the session is sent
      - The session is CLOSED at once, but its list returns to the free list
        only after the retransmission frame ends, so no page being read is
-       handed to the next order.
+       handed to the next order. The frame is not ended early. An order
+       start cuts it under the usual rules, and the cut frame is not sent
+       again.
+   * - Control or retransmission request and the close of its session
+     - A request still waiting in the arbiter when the published state of
+       its session shows CLOSED is dropped, including one whose frame was
+       cut and not yet resent. Only the RST owed on ABORT or on the retry
+       limit is still sent. A request that arrives with CLOSED already
+       published is dropped the same way. A dropped request takes its cut
+       with it, so the first frame of the session's next connection can
+       be cut. A retransmission read that finds nothing left to send also
+       drops the request and its cut.
    * - FIN-WAIT-2 with no FIN from the peer
      - The session closes when the long timer, armed with the
        ``TIME_WAIT`` interval on entering FIN-WAIT-2, expires.
@@ -818,8 +829,9 @@ Only one command is in progress at a time.
   ``bld_ws_ok`` allows it. OPEN and BUILD set both high, and the rebuild
   before a SYN-ACK sets them to what the peer's SYN carried. With
   ``bld_full`` high it builds the control slot with the settled options.
-  ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
-  cycle before ``bld_done``. A SYN-ACK must not be requested before the
+  ``tr_vlan``, ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift``
+  change in the cycle before ``bld_done``, ``tr_vlan`` on every build and
+  the others on the build of their own slot. A SYN-ACK must not be requested before the
   rebuild's ``bld_done``. Builds take the port in this order: the running
   command, SYN-ACK rebuilds, then builds after the handshake.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
@@ -831,7 +843,8 @@ Only one command is in progress at a time.
   one-cycle ``hev_done`` with ``hev_refuse`` and, for READBACK, the
   ``rb_*`` snapshot taken in the decide stage of the event.
 
-``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
+``mtoe_rx_tcp`` answers the segment that establishes the connection (the
+peer's SYN-ACK, or in a simultaneous open its ACK or SYN-ACK) with a
 one-cycle ``est_*`` pulse carrying the settled options, and
 ``mtoe_conn_mgr`` then builds the control slot and sets
 ``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
@@ -891,8 +904,10 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
      - ``mtoe_tx_arb``
      - A control segment (``MTOE_CTL_*``). ACK requests of one session merge
        into one frame. Duplicate ACKs are counted, up to three owed. RST
-       carries its SEQ in ``ctl_seq``. Every control frame carries the
-       RCV.NXT and window current at send time.
+       carries its SEQ in ``ctl_seq``. SYN and SYNACK set one flag, and
+       the frame takes flags SYN and ACK when the session is SYN-RECEIVED
+       at send time. Every control frame carries the RCV.NXT and window
+       current at send time.
    * - ``rtx_*``
      - ``mtoe_tx_arb``
      - Retransmit the first segment ending beyond ``rtx_una`` (FAST or RTO),
@@ -983,9 +998,11 @@ is queued, so a build started after a write always sees it. Template reads
 run at most a few beats ahead of the MAC, and a held checksum beat reuses
 its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
 therefore leaves more free cycles than the parameter bus can fill at one
-write in two cycles, so the queue cannot overflow. A MAC that takes a beat
-every cycle can overflow it under a long burst of parameter writes. and ``fs_*`` passes the next frame from the arbiter to
-the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+write in two cycles. A MAC that takes a beat every cycle can fill the
+queue under a long burst of parameter writes, and then ``prm_ready`` is
+low and the register block holds the write until it is taken.
+
+``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 
