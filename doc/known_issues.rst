@@ -10,13 +10,7 @@ a unit testbench), so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. These top-level tests fail against the
-current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
-
-* ``keepalive_abort``: keepalives into a silent peer go on without end.
-  The specification gives no limit for unanswered keepalives, so the test
-  expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
-  one is written.
+Every unit testbench and every top-level test passes.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
