@@ -81,11 +81,6 @@ Formal proofs not complete
   SVA copy in simulation. The formal environment also leaves out frames
   that the parser drops after delivery has started, VLAN tags, payloads
   over 16 bytes, and session state or window changes.
-* ``tx_arb_cut`` fails against the current arbiter, which forgets a
-  session's cut when the session closes (and ignores a cut frame ending
-  on a closed session unless it is a RST). The proof's record of the last
-  cut per session and class does not model the close yet, so ``make
-  formal`` fails on it until the property follows that rule.
 * No liveness property is proved. That every accepted start gets a result
   is proved as safety only (no result without a start, never two owed),
   and the arbiter's bound is proved up to ``arb_hold`` rising. The grant

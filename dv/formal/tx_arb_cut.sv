@@ -122,15 +122,52 @@ module tx_arb_cut #(
 
   // Last end of each session and class, as seen at the ports. A frame
   // withdrawn before its first beat (cut, not sent) was not cut on the wire.
+  // The cut goes with its request: a session that closes drops every request
+  // but the RST, and a buffer read that finds nothing ends a retransmission.
+  wire [SESSIONS-1:0] closed;
+  reg  [SESSIONS-1:0] closed_prev;
+  genvar g;
+  generate
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_closed
+      assign closed[g] = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
+    end
+  endgenerate
+  wire [SESSIONS-1:0] closing = closed & ~closed_prev;
+
+  reg [SESSION_W-1:0] read_session;
+  always @(posedge clk) begin
+    if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
+  end
+
   reg [SESSIONS-1:0] ctl_cut_last;
   reg [SESSIONS-1:0] rtx_cut_last;
+  reg [SESSIONS-1:0] ctl_cut_next;
+  reg [SESSIONS-1:0] rtx_cut_next;
+  always @* begin
+    ctl_cut_next = ctl_cut_last;
+    rtx_cut_next = rtx_cut_last;
+    if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
+      if (is_rtx(fs_end_kind)) begin
+        rtx_cut_next[fs_end_session] = fs_end_cut && fs_end_sent;
+      end else begin
+        ctl_cut_next[fs_end_session] = fs_end_cut && fs_end_sent &&
+            (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
+      end
+    end
+    if (rr_desc_valid && !rr_desc_found) rtx_cut_next[read_session] = 1'b0;
+    ctl_cut_next = ctl_cut_next & ~closing;
+    rtx_cut_next = rtx_cut_next & ~closed;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       ctl_cut_last <= 0;
       rtx_cut_last <= 0;
-    end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-      if (is_rtx(fs_end_kind)) rtx_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
-      else ctl_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
+      closed_prev  <= {SESSIONS{1'b1}};
+    end else begin
+      ctl_cut_last <= ctl_cut_next;
+      rtx_cut_last <= rtx_cut_next;
+      closed_prev  <= closed;
     end
   end
 

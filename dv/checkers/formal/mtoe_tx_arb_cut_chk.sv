@@ -19,7 +19,13 @@ module mtoe_tx_arb_cut_chk #(
     input logic                   fs_end_cut,
     input logic                   fs_end_sent,
     input logic                   arb_hold,
-    input logic                   waiting
+    input logic                   waiting,
+    input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
+    input logic                   rr_req_valid,
+    input logic                   rr_req_ready,
+    input logic [  SESSION_W-1:0] rr_req_session,
+    input logic                   rr_desc_valid,
+    input logic                   rr_desc_found
 );
 
   localparam int HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
@@ -28,16 +34,46 @@ module mtoe_tx_arb_cut_chk #(
     return (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
   endfunction
 
-  // Last end of each session and class, a withdrawal not counted as a cut
+  // Last end of each session and class, a withdrawal not counted as a cut.
+  // The cut goes with its request: a close drops every request but the RST,
+  // and a buffer read that finds nothing ends a retransmission.
+  logic [SESSIONS-1:0] closed;
+  logic [SESSIONS-1:0] closed_prev;
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      closed[s] = (tcp_state[s*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
+    end
+  end
+  logic [SESSION_W-1:0] read_session;
+  always_ff @(posedge clk) begin
+    if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
+  end
   logic [SESSIONS-1:0] ctl_cut_last;
   logic [SESSIONS-1:0] rtx_cut_last;
+  logic [SESSIONS-1:0] ctl_cut_next;
+  logic [SESSIONS-1:0] rtx_cut_next;
+  always_comb begin
+    ctl_cut_next = ctl_cut_last;
+    rtx_cut_next = rtx_cut_last;
+    if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
+      if (is_rtx(fs_end_kind)) rtx_cut_next[fs_end_session] = fs_end_cut && fs_end_sent;
+      else
+        ctl_cut_next[fs_end_session] = fs_end_cut && fs_end_sent &&
+            (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
+    end
+    if (rr_desc_valid && !rr_desc_found) rtx_cut_next[read_session] = 1'b0;
+    ctl_cut_next = ctl_cut_next & ~(closed & ~closed_prev);
+    rtx_cut_next = rtx_cut_next & ~closed;
+  end
   always_ff @(posedge clk) begin
     if (rst) begin
       ctl_cut_last <= '0;
       rtx_cut_last <= '0;
-    end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-      if (is_rtx(fs_end_kind)) rtx_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
-      else ctl_cut_last[fs_end_session] <= fs_end_cut && fs_end_sent;
+      closed_prev  <= '1;
+    end else begin
+      ctl_cut_last <= ctl_cut_next;
+      rtx_cut_last <= rtx_cut_next;
+      closed_prev  <= closed;
     end
   end
   wire offer_cut_last = is_rtx(fs_kind) ? rtx_cut_last[fs_session] : ctl_cut_last[fs_session];
@@ -78,5 +114,11 @@ bind mtoe_tx_arb mtoe_tx_arb_cut_chk #(
     .fs_end_cut    (fs_end_cut),
     .fs_end_sent   (fs_end_sent),
     .arb_hold      (arb_hold),
-    .waiting       (waiting)
+    .waiting       (waiting),
+    .tcp_state     (tcp_state),
+    .rr_req_valid  (rr_req_valid),
+    .rr_req_ready  (rr_req_ready),
+    .rr_req_session(rr_req_session),
+    .rr_desc_valid (rr_desc_valid),
+    .rr_desc_found (rr_desc_found)
 );
