@@ -460,6 +460,80 @@ Several list operations can meet, and these rules order them:
 * A list return waits while a splice of its session is in flight and
   while a retransmission of that session has a segment pinned.
 
+Sequencer and head regfile
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every list operation except the reservation refill runs in the one
+sequencer, which starts at most one operation per idle cycle and owns the
+head regfile, the link macro and the record macro until it is idle again.
+In an idle cycle it picks, in this order: a detached list whose pin has
+dropped, a list return, an append, a retransmission lookup, a refill and
+a reclaim. The regfile is read only in an idle cycle and its word is used
+in the next cycle, which never writes it. It is written only by an append
+to an empty list, itself an idle cycle, or in the splice cycle, which
+always goes back to idle. A read therefore comes at least one cycle after
+the last write of that session and sees it, so no forwarding is needed.
+The checker asserts that the word used is the newest one written
+(``a_srec_fresh``).
+
+As an example, session 4 holds S1 (head page H1, SEQ 1000, 200 bytes)
+and S2 (H2, SEQ 1200, 200 bytes), and SND.UNA moves to 1400. The reclaim
+is picked two cycles after the pulse, in c0. A one-page segment takes
+five cycles, and each further page adds a walk read and a walk data cycle
+before the splice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 38 38
+
+   * - Cycle
+     - State
+     - Head regfile
+     - Link and record macros
+   * - c0
+     - IDLE
+     - Read session 4, {H1, 1000}
+     -
+   * - c1
+     - FETCH
+     -
+     - Read H1
+   * - c2, c3
+     - CHECK, DECIDE
+     -
+     - S1 ends at 1200, not beyond 1400
+   * - c4
+     - SPLICE
+     - Write {H2, 1200}
+     - Link S1 to the free list
+   * - c5
+     - IDLE
+     -
+     -
+   * - c6
+     - IDLE
+     - Read session 4, {H2, 1200}
+     -
+   * - c10
+     - SPLICE
+     - Write {next page, 1400}
+     - Link S2 to the free list
+
+The reclaim pick is registered from the pending bits, so the second pass
+starts in c6 rather than c5. An ABORT in any of these cycles sets the
+session's close bit and is picked at the next idle cycle (c5 or c11 at
+the earliest), ahead of the reclaim, so it returns exactly the pages
+still on the list. A retransmission request sets the session's reclaim
+bit itself, and its lookup is picked only in an idle cycle with no
+reclaim or close pending for its session, no detached list waiting and no
+commit being captured. Every splice that SND.UNA allows is therefore done
+before the lookup reads the head, and the lookup then has the three ports
+to itself until it has found its segment and walked its pages. The refill
+writes the link macro only in an idle or pop cycle, so it never meets a
+lookup either. ``dv/unit/rtx_buf`` issues an ABORT and lookups after full
+and partial ACKs of two to four segments at every cycle from the reclaim
+pulse to 64 cycles after it.
+
 Timers
 ------
 

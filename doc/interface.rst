@@ -654,6 +654,12 @@ Where requests meet
      - The segment being retransmitted is pinned and freed after its frame
        ends. A retransmission starts from the first segment ending beyond
        SND.UNA.
+   * - An ACK that frees several segments and an ABORT or retransmission
+       request of the same session
+     - Every acknowledged segment is freed once. The list return that
+       follows takes exactly the segments still held. A retransmission
+       request is answered after the last splice, with the first segment
+       ending beyond the SND.UNA it carries.
    * - ABORT or peer RST while a retransmission of the session is sent
      - The session is CLOSED at once, but its list returns to the free list
        only after the retransmission frame ends, so no page being read is

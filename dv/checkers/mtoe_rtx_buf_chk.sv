@@ -61,7 +61,9 @@ module mtoe_rtx_buf_chk #(
     input wire                                  rd_start,
     input wire [`MTOE_SEG_PAGES_MAX*PAGE_W-1:0] rd_pages,
     input wire                                  srec_re,
-    input wire [                 SESSION_W-1:0] srec_raddr
+    input wire [                 SESSION_W-1:0] srec_raddr,
+    input wire [        PAGE_W+`MTOE_SEQ_W-1:0] srec_rdata,
+    input wire [               `MTOE_SEQ_W-1:0] seq_wdata
 );
 
   localparam CNT_W = `MTOE_PAGE_CNT_W;
@@ -379,6 +381,32 @@ module mtoe_rtx_buf_chk #(
   a_srec_no_collision :
   assert property (@(posedge clk) disable iff (rst)
     !(srec_re && head_we && srec_raddr == sess_index));
+
+  // Session word shadow
+  logic [PAGE_W+`MTOE_SEQ_W-1:0] srec_shadow[SESSIONS];
+  logic [SESSIONS-1:0] srec_known;
+  logic srec_use;
+  logic [SESSION_W-1:0] srec_use_session;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      srec_known <= '0;
+      srec_use   <= 1'b0;
+    end else begin
+      srec_use         <= srec_re;
+      srec_use_session <= srec_raddr;
+      if (head_we) begin
+        srec_shadow[sess_index] <= {head_wdata, seq_wdata};
+        srec_known[sess_index]  <= 1'b1;
+      end
+    end
+  end
+
+  // The word used in the cycle after its read must include every write made
+  // up to the read, or a splice starts again from a head already freed
+  a_srec_fresh :
+  assert property (@(posedge clk) disable iff (rst)
+    srec_use && srec_known[srec_use_session] |-> srec_rdata == srec_shadow[srec_use_session]);
 endmodule
 
 bind mtoe_rtx_buf mtoe_rtx_buf_chk #(
@@ -437,5 +465,7 @@ bind mtoe_rtx_buf mtoe_rtx_buf_chk #(
     .rd_start      (u_list.rd_start),
     .rd_pages      (u_list.rd_pages),
     .srec_re       (u_list.srec_re),
-    .srec_raddr    (u_list.idle_target)
+    .srec_raddr    (u_list.idle_target),
+    .srec_rdata    (u_list.srec_rdata),
+    .seq_wdata     (u_list.seq_wdata)
 );

@@ -573,6 +573,83 @@ module tb;
     end
   endtask
 
+  // An ACK over two to four segments of one session, with a list return or a
+  // lookup of that session issued at every cycle from the reclaim pulse until
+  // the last splice is long done
+  localparam SWEEP_SPAN = 64;
+  int sweep_meets;
+  int sweep_follows;
+  bit sweep_on;
+  bit splice_last;
+
+  // count requests taken in a splice write cycle or the cycle after it
+  always @(posedge clk) begin
+    if (sweep_on && (buf_close_valid || (rr_req_valid && rr_req_ready))) begin
+      if (dut.u_list.ev_splice) sweep_meets++;
+      if (splice_last) sweep_follows++;
+    end
+    splice_last <= dut.u_list.ev_splice;
+  end
+
+  task automatic multi_splice_sweep();
+    int s = 4;
+    int lengths[2][4] = '{'{200, 200, 200, 200}, '{600, 200, 1000, 300}};
+    sweep_meets   = 0;
+    sweep_follows = 0;
+    set_una(s, snd_nxt[s]);
+    for (int shape = 0; shape < 2; shape++) begin
+      for (int segs = 2; segs <= 4; segs++) begin
+        for (int mode = 0; mode < 4; mode++) begin
+          for (int offset = 0; offset <= SWEEP_SPAN; offset++) begin
+            bit [31:0] point;
+            int covered;
+            for (int n = 0; n < segs; n++) begin
+              wait_room(4);
+              commit(s, lengths[shape][n], 1'b0);
+            end
+            compare_all("multi splice setup", 40);
+
+            // modes: return after a full ACK, lookup after a full ACK, lookup
+            // after an ACK on a segment boundary, lookup after an ACK inside a segment
+            covered = (mode < 2) ? segs : 1 + (offset % (segs - 1));
+            point   = model_q[s][covered-1].seq + 32'(model_q[s][covered-1].len);
+            if (mode == 3) point = point + 32'(1 + offset % 100);
+            sweep_on = 1'b1;
+            fork
+              set_una(s, point);
+              begin
+                repeat (offset) @(negedge clk);
+                if (mode == 0) close_session(s);
+                else retransmit(s, point, 0, 1'b0);
+              end
+            join
+            sweep_on = 1'b0;
+            compare_all($sformatf("%0d segments, mode %0d, offset %0d", segs, mode, offset), 80);
+
+            if (mode == 0) open_session_now(s, pick_isn());
+            else set_una(s, snd_nxt[s]);
+          end
+        end
+      end
+    end
+
+    // the freed pages must come back clean to other sessions
+    for (int n = 0; n < 8; n++) begin
+      wait_room(4);
+      commit(n + 16, MAX_LEN, 1'b0);
+    end
+    for (int n = 0; n < 8; n++) retransmit(n + 16, una[n+16], 0, 1'b0);
+    compare_all("after the multi splice sweep");
+    for (int n = 0; n < 8; n++) set_una(n + 16, snd_nxt[n+16]);
+
+    checks++;
+    if (sweep_meets == 0 || sweep_follows == 0) begin
+      fail($sformatf("sweep met %0d splice writes and followed %0d", sweep_meets, sweep_follows));
+    end
+    $display("multi splice sweep: %0d requests in a splice write cycle, %0d in the cycle after",
+             sweep_meets, sweep_follows);
+  endtask
+
   // Fill the pool, check it, then free it
   task automatic exhaust_pool();
     int s = 0;
@@ -624,6 +701,7 @@ module tb;
     pause = 1'b0;
     stop = 1'b0;
     busy = 0;
+    sweep_on = 1'b0;
     rst = 1'b1;
     cmt_valid = 1'b0;
     cmt_session = '0;
@@ -674,6 +752,7 @@ module tb;
     same_session_offsets();
     commit_around_close();
     fast_reopen();
+    multi_splice_sweep();
     exhaust_pool();
 
     $display("rtx_buf: %0d checks, %0d errors, %0d segments, %0d cycles", checks, errors, next_id,
