@@ -10,13 +10,7 @@ a unit testbench), so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. These top-level tests fail against the
-current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
-
-* ``keepalive_abort``: keepalives into a silent peer go on without end.
-  The specification gives no limit for unanswered keepalives, so the test
-  expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
-  one is written.
+Every unit testbench and every top-level test passes.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
@@ -64,17 +58,62 @@ Targets not yet met or not measured
   settled which side is wrong. CI runs two seeds of 15,000 frames, which
   pass.
 
+Formal proofs not complete
+--------------------------
+
+* ``rtx_buf_pages`` is bounded at depth 23. abc pdr ran for six minutes
+  on the page count alone without converging, because the invariant
+  depends on the lists held in the link and record RAMs (the page count in
+  a head segment's record is never above its session's used count). The
+  first splice is reached at step 22, the last step of the bound, so the
+  depth holds a reservation fill, one order committed and linked, and the
+  owner check of a short segment's splice, but not the page counts in the
+  cycle after it. Step 23 alone took more than three minutes. It does not reach a four-page reclaim walk, a
+  second commit meeting a reclaim of its session (the DR-3 case, which the
+  buffer unit test and the SVA copy cover), or a detached list returning
+  after a retransmission. The cover task reaches a link and a splice. A
+  commit freed under a close and a close of a list with pages were reached
+  at step 16 in a separate cover run, which is too slow for CI.
+* ``rx_deliver_order`` is bounded at depth 18. That is enough for one
+  frame to be delivered and closed with its status beat, but not for two
+  consecutive segments of one session, so the assertion that a good
+  segment starts where the previous one ended is exercised only by its
+  SVA copy in simulation. The formal environment also leaves out frames
+  that the parser drops after delivery has started, VLAN tags, payloads
+  over 16 bytes, and session state or window changes.
+* ``tx_arb_cut`` fails against the current arbiter, which forgets a
+  session's cut when the session closes (and ignores a cut frame ending
+  on a closed session unless it is a RST). The proof's record of the last
+  cut per session and class does not model the close yet, so ``make
+  formal`` fails on it until the property follows that rule.
+* No liveness property is proved. That every accepted start gets a result
+  is proved as safety only (no result without a start, never two owed),
+  and the arbiter's bound is proved up to ``arb_hold`` rising. The grant
+  after that depends on the order controller and the frame engine. The
+  hold proof counts the wait from the last grant, withdrawn or not, which
+  is weaker than the specification's rule that a withdrawn grant does not
+  restart the wait.
+* ``tx_spec_result`` assumes that the frame engine asks for the checksum
+  once per launched frame and ends the frame after it, which is the rule
+  of the interface specification but is not proved of ``mtoe_tx_frame``.
+
 Features not yet built
 ----------------------
 
-* CI has lint, test and elab only. The coverage, formal and mutants
-  targets are not written, so there is no coverage figure, no SymbiYosys
-  proof (the single-ownership proof of the buffer among them) and no
-  mutant table. No cover points are collected.
+* CI has lint, test, elab and formal. The coverage and mutants targets
+  are not written, so there is no coverage figure and no mutant table. No
+  cover points are collected.
 
 Weaknesses
 ----------
 
+* The commit slot in ``mtoe_rtx_buf_list`` holds one commit while the
+  sequencer finishes a walk of up to nine cycles, and a second capture
+  would overwrite it. The next start waits for ``buf_rsv_ready``, and the
+  refill queues behind the waiting commit, so the order path cannot
+  produce that. The unbounded search did find it when ``buf_close_valid``
+  repeats for one closed session in every cycle, which the session engine
+  never sends.
 * The fairness hold counts the wait from the last grant of any frame, not
   per request, so several requests waiting behind a continuous stream of
   orders are served one frame per hold.

@@ -9,3 +9,4 @@ rtl/mtoe_rx_tcp_decide.v
 rtl/mtoe_rx_tcp.v
 dv/checkers/mtoe_rx_tcp_chk.sv
 dv/macros/fakeregfile_32x46.v
+dv/checkers/formal/mtoe_rx_tcp_forward_chk.sv
