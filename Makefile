@@ -14,7 +14,7 @@ UNITS     := $(notdir $(wildcard dv/unit/*))
 #  DECLFILENAME: the macro models keep the PDK's module names.
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint test elab model unit toptest synth pnr $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit toptest mutants synth pnr $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -49,6 +49,10 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  > $(BUILD)/unit/$*/build.log 2>&1 || (tail -30 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && ./tb > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  grep -q '^PASS' run.log && [ $$rc -eq 0 ]
+
+# Planted faults of dv/mutants/mutants.tsv, each in its own copy of the tree
+mutants:
+	python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants --parallel 4 --jobs 2
 
 model:
 	model/run.sh
