@@ -280,7 +280,6 @@ module mtoe_top #(
   wire                               tev_limit;
   wire [             `MTOE_TS_W-1:0] ts_now;
   wire [               SESSIONS-1:0] wnd_blocked;
-  wire [               SESSIONS-1:0] session_ready;
 
   // Order frame between the speculative controller and the frame engine
   wire                               ord_req;
@@ -394,6 +393,7 @@ module mtoe_top #(
   mtoe_regs #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W),
+      .PAGES    (PAGES),
       .PAGE_W   (PAGE_W)
   ) u_regs (
       .clk            (clk),
@@ -838,7 +838,7 @@ module mtoe_top #(
       .m_result_session (m_result_session),
       .m_result_code    (m_result_code),
       .m_result_seq     (m_result_seq),
-      .order_ready      (session_ready),
+      .order_ready      (order_ready),
       .prm_valid        (prm_valid),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
@@ -883,14 +883,6 @@ module mtoe_top #(
   );
 
   // Retransmission buffer
-  // Every message type follows the session's readiness for its longest type
-  genvar ready_session;
-  generate
-    for (ready_session = 0; ready_session < SESSIONS; ready_session = ready_session + 1) begin : g_ready
-      assign order_ready[ready_session*`MTOE_TYPES+:`MTOE_TYPES] = {`MTOE_TYPES{session_ready[ready_session]}};
-    end
-  endgenerate
-
   mtoe_rtx_buf #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W),
@@ -1086,7 +1078,6 @@ module mtoe_top #(
       .tcp_rcv_lim    (tcp_rcv_lim),
       .tcp_ts_recent  (tcp_ts_recent),
       .tcp_snd_una    (tcp_snd_una),
-      .tcp_snd_lim    (tcp_snd_lim),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)
   );
