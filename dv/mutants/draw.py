@@ -21,8 +21,8 @@ UNITS = [
     ("tx_frame", r"mtoe_tx_frame", "unit:tx_ctrl"),
     ("tx_spec", r"mtoe_tx_spec", "unit:tx_spec"),
     ("rtx_buf", r"mtoe_rtx_buf", "unit:rtx_buf"),
-    ("conn_mgr", r"mtoe_conn_mgr", "unit:conn_mgr"),
-    ("regs", r"mtoe_(regs|stats|exc)", "unit:regs"),
+    ("conn_mgr", r"mtoe_(conn_mgr|exc)", "unit:conn_mgr"),
+    ("regs", r"mtoe_(regs|stats)", "unit:regs"),
 ]
 
 SKIP = re.compile(r"^\s*(//|/\*|\*|`|input|output|inout|wire|reg|integer|genvar|localparam|parameter|module|endmodule|end|begin|else\s*$|default:\s*$)")

@@ -91,13 +91,16 @@ def judge(row, build, timeout, jobs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    parser.add_argument("--only", help="run one mutant id")
+    parser.add_argument("--only", help="run these mutant ids, comma separated")
     parser.add_argument("--parallel", type=int, default=4)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--test", help="run the mutants against this test instead of their own")
     args = parser.parse_args()
 
-    rows = [r for r in read_table() if not args.only or r["id"] == args.only]
+    rows = [r for r in read_table() if not args.only or r["id"] in args.only.split(",")]
+    if args.test:
+        rows = [dict(r, test=args.test) for r in rows]
     if not rows:
         print("no mutants to run")
         return 1
