@@ -11,7 +11,13 @@ Bus behaviour
 
 A write is taken when its address and data are both valid. ``awready`` and
 ``wready`` rise together in that cycle, and the response is valid in the
-next cycle. A read of a local register is answered in the cycle after the
+next cycle. A write to a session parameter register (0x104 to 0x130) is
+answered only once the template unit has taken it. Its response is valid
+in the cycle after the parameter bus handshake, at the earliest two cycles
+after the write, and no other write is taken until it is. The template
+unit queues parameter writes and stores them in cycles without a frame
+read, so with the MAC taking a beat every cycle a burst of parameter
+writes is slowed to the rate the queue drains, and no write is lost. A read of a local register is answered in the cycle after the
 read address is taken, and a read of a counter in the cycle after that,
 because counters are read through a registered port. One write and one read
 can be in progress at once. When a read and a write of the same register
@@ -118,7 +124,8 @@ With the reset values a tick is 1 us and a TSval tick is 1 ms.
      - RW
      - 8
      - [7:0] consecutive RTO expiries, with no advance of SND.UNA between
-       them, that abort the connection.
+       them, that abort the connection. The same number of unanswered
+       keepalive probes aborts it at the next keepalive expiry.
    * - 0x044
      - ``CHACK``
      - RW
@@ -258,8 +265,8 @@ the running command ends, its own opcode and result replace it.
        unless it has a lookup entry. Otherwise the SYN template is built,
        SND.NXT is set to the ISN, the buffer opens the session, and the
        session engine sends the SYN. ``tmpl_ready`` is cleared and is set
-       again once the handshake has settled and the control and order
-       templates are built. Only then can the session's bits of
+       again once the handshake has settled and the control template is
+       built. Only then can the session's bits of
        ``order_ready`` rise (see below).
    * - 4
      - CLOSE
@@ -504,6 +511,13 @@ that is the ``RETRY``-th since SND.UNA last advanced (an RTO stop or
 restart) is flagged as the retry limit, and the session engine aborts the
 connection.
 
+Keepalive expiries are counted per session. The count starts again when
+the keepalive is restarted for a segment from the peer, and on TIME-WAIT,
+a long-timer stop or a close, but not when the session engine restarts it
+after its own probe. The keepalive expiry that finds ``RETRY`` expiries
+already counted (at least one) is flagged as the retry limit as well.
+Window-probe expiries are neither counted nor flagged.
+
 While the transmit side reports a session as blocked only by the peer's
 window, its long timer fires every RTO as a window probe. When the window
 opens, a keepalive that was running starts again from its full interval.
@@ -516,9 +530,14 @@ code, [55:48] session, [47:32] aux, [31:0] data. A CMD_REFUSED record (code
 6) has aux = {8'b0, opcode, refusal code} and the command's data word
 (ISN or receive window, otherwise zero) in data.
 
-Each source of records has a four-entry queue in front of a 16-entry stream
-queue that takes one record a cycle. No source is ever stalled. A record
-whose source queue is full is dropped and counted in ``EXC_DROPPED``. This
-happens when the host holds the stream off until the stream queue is full,
-or when one source sends a record every cycle for long enough while the
-others are also busy.
+The records of one cycle enter an eight-entry arrival queue together, in
+source order (session engine, speculative controller, connection manager),
+and move one a cycle into a 128-entry stream queue. The stream therefore
+keeps the order in which records were raised, and up to 138 records can
+wait for the host (128 queued, 8 arriving and 2 in the output stages). No
+source is ever stalled. A record that finds the arrival queue full is
+dropped and counted in ``EXC_DROPPED``, and of records raised together the
+later ones in source order are dropped first. This happens when the host
+holds the stream off until both queues are full, or when records arrive
+faster than one a cycle for long enough to fill the arrival queue. A reset
+empties both queues.

@@ -80,15 +80,25 @@ module mtoe_rx_tcp #(
     output wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim,
-    output wire [   SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
     output wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim,
+
+    // TS.Recent by session, one cycle after the read
+    input  wire                  ts_rd_valid,
+    input  wire [ SESSION_W-1:0] ts_rd_session,
+    output wire [`MTOE_TS_W-1:0] ts_rd_data,
 
     // Handshake settled
     output reg                 est_valid,
     output reg [SESSION_W-1:0] est_session,
     output reg                 est_ts_ok,
     output reg                 est_ws_ok,
+
+    // SYN received in SYN-SENT
+    output reg                 synrcv_valid,
+    output reg [SESSION_W-1:0] synrcv_session,
+    output reg                 synrcv_ts_ok,
+    output reg                 synrcv_ws_ok,
 
     // Requests
     output reg                       ctl_valid,
@@ -171,7 +181,6 @@ module mtoe_rx_tcp #(
   reg [STATE_W-1:0] pub_state_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_rcv_nxt_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_rcv_lim_reg[0:SESSIONS-1];
-  reg [TS_W-1:0] pub_ts_recent_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_snd_una_reg[0:SESSIONS-1];
   reg [SEQ_W-1:0] pub_snd_lim_reg[0:SESSIONS-1];
 
@@ -179,11 +188,16 @@ module mtoe_rx_tcp #(
   reg prm_req_ts_reg[0:SESSIONS-1];
   reg prm_req_ws_reg[0:SESSIONS-1];
   reg [WSCALE_W-1:0] prm_wscale_reg[0:SESSIONS-1];
-  reg [31:0] prm_rcv_wnd_reg[0:SESSIONS-1];
+  reg [SESSIONS-1:0] prm_wnd_set_reg;
   reg d_prm_req_ts_reg;
   reg d_prm_req_ws_reg;
   reg [WSCALE_W-1:0] d_prm_wscale_reg;
-  reg [31:0] d_prm_rcv_wnd_reg;
+  reg d_prm_wnd_set_reg;
+
+  // Segment accepted since the last keepalive expiry, kept beside the word.
+  // Events reach decide at least two cycles apart, so the next one on the
+  // session always reads the updated bit and no forwarding is needed.
+  reg [SESSIONS-1:0] peer_heard_reg;
 
   // Challenge-ACK budget
   reg [CHACK_W-1:0] chack_count_reg;
@@ -368,17 +382,24 @@ module mtoe_rx_tcp #(
   wire [SEQ_W-1:0] wl1_minus_seq = f_snd_wl1 - f_seq;
   wire [SEQ_W-1:0] wl2_minus_ack = f_snd_wl2 - f_ack;
   wire [SEQ_W-1:0] fin_minus_una = f_fin_end - f_snd_una;
+  wire [SEQ_W-1:0] seq_minus_end = f_seq - f_rcv_nxt - f_rcv_wnd;
+  wire [SEQ_W-1:0] last_minus_end = f_seq_last - f_rcv_nxt - f_rcv_wnd;
+  wire [SEQ_W-1:0] ack_minus_floor = f_ack - f_snd_una + f_max_snd_wnd;
+  wire [SEQ_W-1:0] f_wnd_scaled = {{(SEQ_W - `MTOE_WND_W) {1'b0}}, f_wnd} << f_snd_scale;
 
   reg d_seq_eq_rcv;
   reg d_seq_ge_rcv;
+  reg d_seq_before_rcv;
+  reg d_last_before_rcv;
   reg d_last_ge_rcv;
-  reg [SEQ_W-1:0] d_win_end;
+  reg d_seq_lt_win;
+  reg d_last_lt_win;
   reg d_rcv_wnd_zero;
   reg d_ack_gt_una;
   reg d_ack_eq_una;
   reg d_ack_gt_nxt;
   reg d_ack_eq_nxt;
-  reg [SEQ_W-1:0] d_una_floor;
+  reg d_ack_lt_floor;
   reg d_ack_ge_recover;
   reg d_ack_eq_fin;
   reg d_una_is_fin;
@@ -390,6 +411,8 @@ module mtoe_rx_tcp #(
   reg d_dseq_eq_rcv;
   reg d_fin_at_dend;
   reg [SEQ_W-1:0] d_wnd_scaled;
+  reg d_wnd_same;
+  reg d_wnd_above_max;
   reg [SEQ_W-1:0] d_seq_next;
   reg [SEQ_W-1:0] d_rcv_nxt_next;
   reg [SEQ_W-1:0] d_deliv_end_next;
@@ -405,14 +428,17 @@ module mtoe_rx_tcp #(
   always @(posedge clk) begin
     d_seq_eq_rcv      <= (f_seq == f_rcv_nxt);
     d_seq_ge_rcv      <= !seq_minus_rcv[SEQ_W-1];
+    d_seq_before_rcv  <= (seq_minus_rcv == {SEQ_W{1'b1}});
+    d_last_before_rcv <= (last_minus_rcv == {SEQ_W{1'b1}});
     d_last_ge_rcv     <= !last_minus_rcv[SEQ_W-1];
-    d_win_end         <= f_rcv_nxt + f_rcv_wnd;
+    d_seq_lt_win      <= seq_minus_end[SEQ_W-1];
+    d_last_lt_win     <= last_minus_end[SEQ_W-1];
     d_rcv_wnd_zero    <= (f_rcv_wnd == {SEQ_W{1'b0}});
     d_ack_gt_una      <= !ack_minus_una[SEQ_W-1] && (ack_minus_una != {SEQ_W{1'b0}});
     d_ack_eq_una      <= (f_ack == f_snd_una);
     d_ack_gt_nxt      <= !ack_minus_nxt[SEQ_W-1] && (ack_minus_nxt != {SEQ_W{1'b0}});
     d_ack_eq_nxt      <= (f_ack == f_snd_nxt);
-    d_una_floor       <= f_snd_una - f_max_snd_wnd;
+    d_ack_lt_floor    <= ack_minus_floor[SEQ_W-1];
     d_ack_ge_recover  <= !ack_minus_recover[SEQ_W-1];
     d_ack_eq_fin      <= (f_ack == f_fin_end);
     d_una_is_fin      <= (fin_minus_una == {{(SEQ_W - 1) {1'b0}}, 1'b1});
@@ -423,7 +449,9 @@ module mtoe_rx_tcp #(
     d_wl2_le_ack      <= wl2_minus_ack[SEQ_W-1] || (wl2_minus_ack == {SEQ_W{1'b0}});
     d_dseq_eq_rcv     <= (f_deliv_seq == f_rcv_nxt);
     d_fin_at_dend     <= (f_deliv_end == f_seq_end);
-    d_wnd_scaled      <= {{(SEQ_W - `MTOE_WND_W) {1'b0}}, f_wnd} << f_snd_scale;
+    d_wnd_scaled      <= f_wnd_scaled;
+    d_wnd_same        <= (f_wnd_scaled == f_snd_wnd);
+    d_wnd_above_max   <= (f_wnd_scaled > f_max_snd_wnd);
     d_seq_next        <= f_seq + 1'b1;
     d_rcv_nxt_next    <= f_rcv_nxt + 1'b1;
     d_deliv_end_next  <= f_deliv_end + 1'b1;
@@ -438,8 +466,29 @@ module mtoe_rx_tcp #(
     d_prm_req_ts_reg  <= prm_req_ts_reg[f_session];
     d_prm_req_ws_reg  <= prm_req_ws_reg[f_session];
     d_prm_wscale_reg  <= prm_wscale_reg[f_session];
-    d_prm_rcv_wnd_reg <= prm_rcv_wnd_reg[f_session];
+    d_prm_wnd_set_reg <= prm_wnd_set_reg[f_session];
   end
+
+  // Receive window parameter, read in the forward stage for decide. A
+  // session whose RCV_WND was never written reads zero, as the register does.
+  wire prm_wnd_write = prm_valid && ({{PRM_PAD_W{1'b0}}, prm_addr} == PRM_RCV_WND);
+  wire [31:0] prm_wnd_rdata;
+  wire [31:0] d_prm_rcv_wnd = d_prm_wnd_set_reg ? prm_wnd_rdata : 32'd0;
+
+  mtoe_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_prm_wnd_ram (
+      .clk  (clk),
+      .re   (f_valid_reg),
+      .raddr(f_session),
+      .rdata(prm_wnd_rdata),
+      .we   (prm_wnd_write),
+      .waddr(prm_session),
+      .wdata(prm_data)
+  );
 
   // Event and word fields in the decide stage
   wire [1:0] d_kind;
@@ -460,13 +509,13 @@ module mtoe_rx_tcp #(
   // Compared in the decode stage only
   wire [SEQ_W-1:0] d_deliv_seq;
   wire [SEQ_W-1:0] d_seq_end;
+  wire [SEQ_W-1:0] d_seq_last;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SEQ_W-1:0] d_deliv_end;
   wire [`MTOE_HEV_W-1:0] d_hev_op;
   wire [31:0] d_hev_data;
   wire [`MTOE_TEV_W-1:0] d_tev_kind;
   wire d_tev_limit;
-  wire [SEQ_W-1:0] d_seq_last;
   wire [SEQ_W-1:0] d_snd_nxt;
   assign {d_kind,
           d_session,
@@ -558,6 +607,7 @@ module mtoe_rx_tcp #(
   wire n_recovering;
   wire [1:0] n_dup_count;
   wire n_ack_owed;
+  wire n_peer_heard;
 
   wire dc_vd_valid;
   wire dc_vd_good;
@@ -570,6 +620,7 @@ module mtoe_rx_tcp #(
   wire dc_reclaim;
   wire dc_buf_close;
   wire dc_est_valid;
+  wire dc_synrcv_valid;
   wire dc_hev_done;
   wire [`MTOE_REFUSE_W-1:0] dc_hev_refuse;
   wire dc_drop_valid;
@@ -585,126 +636,133 @@ module mtoe_rx_tcp #(
   mtoe_rx_tcp_decide #(
       .TCMD_SLOTS(TCMD_SLOTS)
   ) u_decide (
-      .kind          (d_kind),
-      .seq           (d_seq),
-      .ack           (d_ack),
-      .wnd           (d_wnd),
-      .flags         (d_flags),
-      .payload_len   (d_payload_len),
-      .mss_valid     (d_mss_valid),
-      .mss           (d_mss),
-      .ws_valid      (d_ws_valid),
-      .ws            (d_ws),
-      .ts_valid      (d_ts_valid),
-      .tsval         (d_tsval),
-      .deliv         (d_deliv),
-      .deliv_end     (d_deliv_end),
-      .hev_op        (d_hev_op),
-      .hev_data      (d_hev_data),
-      .tev_kind      (d_tev_kind),
-      .tev_limit     (d_tev_limit),
-      .snd_nxt       (d_snd_nxt),
-      .state         (d_state_reg),
-      .snd_una       (d_snd_una),
-      .snd_wnd       (d_snd_wnd),
-      .snd_wl1       (d_snd_wl1),
-      .snd_wl2       (d_snd_wl2),
-      .max_snd_wnd   (d_max_snd_wnd),
-      .rcv_nxt       (d_rcv_nxt),
-      .rcv_wnd       (d_rcv_wnd),
-      .rcv_wnd_cfg   (d_rcv_wnd_cfg),
-      .ts_recent     (d_ts_recent),
-      .recover       (d_recover),
-      .fin_end       (d_fin_end),
-      .peer_mss      (d_peer_mss),
-      .snd_scale     (d_snd_scale),
-      .rcv_scale     (d_rcv_scale),
-      .ts_ok         (d_ts_ok),
-      .ws_ok         (d_ws_ok),
-      .req_ts        (d_req_ts),
-      .req_ws        (d_req_ws),
-      .recovering    (d_recovering),
-      .dup_count     (d_dup_count),
-      .ack_owed      (d_ack_owed),
-      .seq_eq_rcv    (d_seq_eq_rcv),
-      .seq_ge_rcv    (d_seq_ge_rcv),
-      .last_ge_rcv   (d_last_ge_rcv),
-      .win_end       (d_win_end),
-      .seq_last      (d_seq_last),
-      .rcv_wnd_zero  (d_rcv_wnd_zero),
-      .ack_gt_una    (d_ack_gt_una),
-      .ack_eq_una    (d_ack_eq_una),
-      .ack_gt_nxt    (d_ack_gt_nxt),
-      .ack_eq_nxt    (d_ack_eq_nxt),
-      .una_floor     (d_una_floor),
-      .ack_ge_recover(d_ack_ge_recover),
-      .ack_eq_fin    (d_ack_eq_fin),
-      .una_is_fin    (d_una_is_fin),
-      .outstanding   (d_outstanding),
-      .ts_older      (d_ts_older),
-      .wl1_lt_seq    (d_wl1_lt_seq),
-      .wl1_eq_seq    (d_wl1_eq_seq),
-      .wl2_le_ack    (d_wl2_le_ack),
-      .dseq_eq_rcv   (d_dseq_eq_rcv),
-      .fin_at_dend   (d_fin_at_dend),
-      .wnd_scaled    (d_wnd_scaled),
-      .seq_next      (d_seq_next),
-      .rcv_nxt_next  (d_rcv_nxt_next),
-      .deliv_end_next(d_deliv_end_next),
-      .snd_nxt_next  (d_snd_nxt_next),
-      .wnd_data      (d_wnd_data),
-      .wnd_data_fin  (d_wnd_data_fin),
-      .wnd_fin       (d_wnd_fin),
-      .wnd_fin_short (d_wnd_fin_short),
-      .prm_req_ts    (d_prm_req_ts_reg),
-      .prm_req_ws    (d_prm_req_ws_reg),
-      .prm_wscale    (d_prm_wscale_reg),
-      .prm_rcv_wnd   (d_prm_rcv_wnd_reg),
-      .chack_ok      (chack_ok_reg),
-      .n_state       (n_state),
-      .n_snd_una     (n_snd_una),
-      .n_snd_wnd     (n_snd_wnd),
-      .n_snd_wl1     (n_snd_wl1),
-      .n_snd_wl2     (n_snd_wl2),
-      .n_max_snd_wnd (n_max_snd_wnd),
-      .n_rcv_nxt     (n_rcv_nxt),
-      .n_rcv_wnd     (n_rcv_wnd),
-      .n_rcv_wnd_cfg (n_rcv_wnd_cfg),
-      .n_ts_recent   (n_ts_recent),
-      .n_recover     (n_recover),
-      .n_fin_end     (n_fin_end),
-      .n_peer_mss    (n_peer_mss),
-      .n_snd_scale   (n_snd_scale),
-      .n_rcv_scale   (n_rcv_scale),
-      .n_ts_ok       (n_ts_ok),
-      .n_ws_ok       (n_ws_ok),
-      .n_req_ts      (n_req_ts),
-      .n_req_ws      (n_req_ws),
-      .n_recovering  (n_recovering),
-      .n_dup_count   (n_dup_count),
-      .n_ack_owed    (n_ack_owed),
-      .vd_valid      (dc_vd_valid),
-      .vd_good       (dc_vd_good),
-      .ctl_valid     (dc_ctl_valid),
-      .ctl_kind      (dc_ctl_kind),
-      .ctl_seq       (dc_ctl_seq),
-      .rtx_valid     (dc_rtx_valid),
-      .rtx_kind      (dc_rtx_kind),
-      .rtx_una       (dc_rtx_una),
-      .reclaim       (dc_reclaim),
-      .buf_close     (dc_buf_close),
-      .est_valid     (dc_est_valid),
-      .hev_done      (dc_hev_done),
-      .hev_refuse    (dc_hev_refuse),
-      .drop_valid    (dc_drop_valid),
-      .drop_reason   (dc_drop_reason),
-      .chack_use     (dc_chack_use),
-      .tcmd_valid    (dc_tcmd_valid),
-      .tcmd_op       (dc_tcmd_op),
-      .tcmd_value    (dc_tcmd_value),
-      .exc_valid     (dc_exc_valid),
-      .exc_code      (dc_exc_code),
-      .exc_data      (dc_exc_data)
+      .kind           (d_kind),
+      .seq            (d_seq),
+      .ack            (d_ack),
+      .wnd            (d_wnd),
+      .flags          (d_flags),
+      .payload_len    (d_payload_len),
+      .mss_valid      (d_mss_valid),
+      .mss            (d_mss),
+      .ws_valid       (d_ws_valid),
+      .ws             (d_ws),
+      .ts_valid       (d_ts_valid),
+      .tsval          (d_tsval),
+      .deliv          (d_deliv),
+      .deliv_end      (d_deliv_end),
+      .hev_op         (d_hev_op),
+      .hev_data       (d_hev_data),
+      .tev_kind       (d_tev_kind),
+      .tev_limit      (d_tev_limit),
+      .snd_nxt        (d_snd_nxt),
+      .state          (d_state_reg),
+      .snd_una        (d_snd_una),
+      .snd_wnd        (d_snd_wnd),
+      .snd_wl1        (d_snd_wl1),
+      .snd_wl2        (d_snd_wl2),
+      .max_snd_wnd    (d_max_snd_wnd),
+      .rcv_nxt        (d_rcv_nxt),
+      .rcv_wnd        (d_rcv_wnd),
+      .rcv_wnd_cfg    (d_rcv_wnd_cfg),
+      .ts_recent      (d_ts_recent),
+      .recover        (d_recover),
+      .fin_end        (d_fin_end),
+      .peer_mss       (d_peer_mss),
+      .snd_scale      (d_snd_scale),
+      .rcv_scale      (d_rcv_scale),
+      .ts_ok          (d_ts_ok),
+      .ws_ok          (d_ws_ok),
+      .req_ts         (d_req_ts),
+      .req_ws         (d_req_ws),
+      .recovering     (d_recovering),
+      .dup_count      (d_dup_count),
+      .ack_owed       (d_ack_owed),
+      .peer_heard     (peer_heard_reg[d_session]),
+      .seq_eq_rcv     (d_seq_eq_rcv),
+      .seq_ge_rcv     (d_seq_ge_rcv),
+      .seq_before_rcv (d_seq_before_rcv),
+      .last_before_rcv(d_last_before_rcv),
+      .last_ge_rcv    (d_last_ge_rcv),
+      .seq_lt_win     (d_seq_lt_win),
+      .last_lt_win    (d_last_lt_win),
+      .rcv_wnd_zero   (d_rcv_wnd_zero),
+      .ack_gt_una     (d_ack_gt_una),
+      .ack_eq_una     (d_ack_eq_una),
+      .ack_gt_nxt     (d_ack_gt_nxt),
+      .ack_eq_nxt     (d_ack_eq_nxt),
+      .ack_lt_floor   (d_ack_lt_floor),
+      .ack_ge_recover (d_ack_ge_recover),
+      .ack_eq_fin     (d_ack_eq_fin),
+      .una_is_fin     (d_una_is_fin),
+      .outstanding    (d_outstanding),
+      .ts_older       (d_ts_older),
+      .wl1_lt_seq     (d_wl1_lt_seq),
+      .wl1_eq_seq     (d_wl1_eq_seq),
+      .wl2_le_ack     (d_wl2_le_ack),
+      .dseq_eq_rcv    (d_dseq_eq_rcv),
+      .fin_at_dend    (d_fin_at_dend),
+      .wnd_scaled     (d_wnd_scaled),
+      .wnd_same       (d_wnd_same),
+      .wnd_above_max  (d_wnd_above_max),
+      .seq_next       (d_seq_next),
+      .rcv_nxt_next   (d_rcv_nxt_next),
+      .deliv_end_next (d_deliv_end_next),
+      .snd_nxt_next   (d_snd_nxt_next),
+      .wnd_data       (d_wnd_data),
+      .wnd_data_fin   (d_wnd_data_fin),
+      .wnd_fin        (d_wnd_fin),
+      .wnd_fin_short  (d_wnd_fin_short),
+      .prm_req_ts     (d_prm_req_ts_reg),
+      .prm_req_ws     (d_prm_req_ws_reg),
+      .prm_wscale     (d_prm_wscale_reg),
+      .prm_rcv_wnd    (d_prm_rcv_wnd),
+      .chack_ok       (chack_ok_reg),
+      .n_state        (n_state),
+      .n_snd_una      (n_snd_una),
+      .n_snd_wnd      (n_snd_wnd),
+      .n_snd_wl1      (n_snd_wl1),
+      .n_snd_wl2      (n_snd_wl2),
+      .n_max_snd_wnd  (n_max_snd_wnd),
+      .n_rcv_nxt      (n_rcv_nxt),
+      .n_rcv_wnd      (n_rcv_wnd),
+      .n_rcv_wnd_cfg  (n_rcv_wnd_cfg),
+      .n_ts_recent    (n_ts_recent),
+      .n_recover      (n_recover),
+      .n_fin_end      (n_fin_end),
+      .n_peer_mss     (n_peer_mss),
+      .n_snd_scale    (n_snd_scale),
+      .n_rcv_scale    (n_rcv_scale),
+      .n_ts_ok        (n_ts_ok),
+      .n_ws_ok        (n_ws_ok),
+      .n_req_ts       (n_req_ts),
+      .n_req_ws       (n_req_ws),
+      .n_recovering   (n_recovering),
+      .n_dup_count    (n_dup_count),
+      .n_ack_owed     (n_ack_owed),
+      .n_peer_heard   (n_peer_heard),
+      .vd_valid       (dc_vd_valid),
+      .vd_good        (dc_vd_good),
+      .ctl_valid      (dc_ctl_valid),
+      .ctl_kind       (dc_ctl_kind),
+      .ctl_seq        (dc_ctl_seq),
+      .rtx_valid      (dc_rtx_valid),
+      .rtx_kind       (dc_rtx_kind),
+      .rtx_una        (dc_rtx_una),
+      .reclaim        (dc_reclaim),
+      .buf_close      (dc_buf_close),
+      .est_valid      (dc_est_valid),
+      .synrcv_valid   (dc_synrcv_valid),
+      .hev_done       (dc_hev_done),
+      .hev_refuse     (dc_hev_refuse),
+      .drop_valid     (dc_drop_valid),
+      .drop_reason    (dc_drop_reason),
+      .chack_use      (dc_chack_use),
+      .tcmd_valid     (dc_tcmd_valid),
+      .tcmd_op        (dc_tcmd_op),
+      .tcmd_value     (dc_tcmd_value),
+      .exc_valid      (dc_exc_valid),
+      .exc_code       (dc_exc_code),
+      .exc_data       (dc_exc_data)
   );
 
   wire [WORD_W-1:0] n_word = {
@@ -756,6 +814,7 @@ module mtoe_rx_tcp #(
   reg w_reclaim;
   reg w_buf_close;
   reg w_est_valid;
+  reg w_synrcv_valid;
   reg w_est_ts_ok;
   reg w_est_ws_ok;
   reg w_hev_done;
@@ -801,6 +860,14 @@ module mtoe_rx_tcp #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      peer_heard_reg <= {SESSIONS{1'b0}};
+    end else if (d_valid_reg) begin
+      peer_heard_reg[d_session] <= n_peer_heard;
+    end
+  end
+
   // Event capture and write-back data
   always @(posedge clk) begin
     if (take) begin
@@ -814,33 +881,35 @@ module mtoe_rx_tcp #(
   // Requests, registered through write back
   always @(posedge clk) begin
     if (rst) begin
-      vd_valid     <= 1'b0;
-      vd_session   <= {SESSION_W{1'b0}};
-      vd_good      <= 1'b0;
-      vd_rcv_nxt   <= {SEQ_W{1'b0}};
-      w_ctl_valid  <= 1'b0;
-      w_rtx_valid  <= 1'b0;
-      w_reclaim    <= 1'b0;
-      w_buf_close  <= 1'b0;
-      w_est_valid  <= 1'b0;
-      w_hev_done   <= 1'b0;
-      w_drop_valid <= 1'b0;
-      w_tcmd_valid <= {TCMD_SLOTS{1'b0}};
-      w_exc_valid  <= {EXC_SLOTS{1'b0}};
+      vd_valid       <= 1'b0;
+      vd_session     <= {SESSION_W{1'b0}};
+      vd_good        <= 1'b0;
+      vd_rcv_nxt     <= {SEQ_W{1'b0}};
+      w_ctl_valid    <= 1'b0;
+      w_rtx_valid    <= 1'b0;
+      w_reclaim      <= 1'b0;
+      w_buf_close    <= 1'b0;
+      w_est_valid    <= 1'b0;
+      w_synrcv_valid <= 1'b0;
+      w_hev_done     <= 1'b0;
+      w_drop_valid   <= 1'b0;
+      w_tcmd_valid   <= {TCMD_SLOTS{1'b0}};
+      w_exc_valid    <= {EXC_SLOTS{1'b0}};
     end else begin
-      vd_valid     <= d_valid_reg && dc_vd_valid;
-      vd_session   <= d_session;
-      vd_good      <= dc_vd_good;
-      vd_rcv_nxt   <= n_rcv_nxt;
-      w_ctl_valid  <= d_valid_reg && dc_ctl_valid;
-      w_rtx_valid  <= d_valid_reg && dc_rtx_valid;
-      w_reclaim    <= d_valid_reg && dc_reclaim;
-      w_buf_close  <= d_valid_reg && dc_buf_close;
-      w_est_valid  <= d_valid_reg && dc_est_valid;
-      w_hev_done   <= d_valid_reg && dc_hev_done;
-      w_drop_valid <= d_valid_reg && dc_drop_valid;
-      w_tcmd_valid <= d_valid_reg ? dc_tcmd_valid : {TCMD_SLOTS{1'b0}};
-      w_exc_valid  <= {d_valid_reg && dc_exc_valid, state_changed};
+      vd_valid       <= d_valid_reg && dc_vd_valid;
+      vd_session     <= d_session;
+      vd_good        <= dc_vd_good;
+      vd_rcv_nxt     <= n_rcv_nxt;
+      w_ctl_valid    <= d_valid_reg && dc_ctl_valid;
+      w_rtx_valid    <= d_valid_reg && dc_rtx_valid;
+      w_reclaim      <= d_valid_reg && dc_reclaim;
+      w_buf_close    <= d_valid_reg && dc_buf_close;
+      w_est_valid    <= d_valid_reg && dc_est_valid;
+      w_synrcv_valid <= d_valid_reg && dc_synrcv_valid;
+      w_hev_done     <= d_valid_reg && dc_hev_done;
+      w_drop_valid   <= d_valid_reg && dc_drop_valid;
+      w_tcmd_valid   <= d_valid_reg ? dc_tcmd_valid : {TCMD_SLOTS{1'b0}};
+      w_exc_valid    <= {d_valid_reg && dc_exc_valid, state_changed};
     end
     vd_session    <= d_session;
     vd_good       <= dc_vd_good;
@@ -889,6 +958,10 @@ module mtoe_rx_tcp #(
       est_session       <= {SESSION_W{1'b0}};
       est_ts_ok         <= 1'b0;
       est_ws_ok         <= 1'b0;
+      synrcv_valid      <= 1'b0;
+      synrcv_session    <= {SESSION_W{1'b0}};
+      synrcv_ts_ok      <= 1'b0;
+      synrcv_ws_ok      <= 1'b0;
       hev_refuse        <= `MTOE_REFUSE_NONE;
       st_tcp_reason     <= `MTOE_DROP_NONE;
       rb_state          <= `MTOE_ST_CLOSED;
@@ -917,6 +990,10 @@ module mtoe_rx_tcp #(
       est_session       <= w_session_reg;
       est_ts_ok         <= w_est_ts_ok;
       est_ws_ok         <= w_est_ws_ok;
+      synrcv_valid      <= w_valid_reg && w_synrcv_valid;
+      synrcv_session    <= w_session_reg;
+      synrcv_ts_ok      <= w_est_ts_ok;
+      synrcv_ws_ok      <= w_est_ws_ok;
       hev_refuse        <= w_hev_refuse;
       st_tcp_reason     <= w_drop_reason;
       rb_state          <= w_rb_state;
@@ -987,6 +1064,24 @@ module mtoe_rx_tcp #(
     end
   end
 
+  // TS.Recent is only ever read for one session at a time, by the frame
+  // engine a cycle ahead, so its published copy is a regfile written at
+  // write-back like the flops
+  mtoe_ram_1r1w #(
+      .WIDTH (TS_W),
+      .DEPTH (SESSIONS),
+      .ADDR_W(SESSION_W),
+      .MACRO (`MTOE_MACRO_RF_32X46)
+  ) u_ts_recent_ram (
+      .clk  (clk),
+      .re   (ts_rd_valid),
+      .raddr(ts_rd_session),
+      .rdata(ts_rd_data),
+      .we   (w_valid_reg),
+      .waddr(w_session_reg),
+      .wdata(w_ts_recent)
+  );
+
   // Published state and session parameters
   generate
     for (s = 0; s < SESSIONS; s = s + 1) begin : g_session
@@ -994,19 +1089,17 @@ module mtoe_rx_tcp #(
 
       always @(posedge clk) begin
         if (rst) begin
-          pub_state_reg[s]     <= `MTOE_ST_CLOSED;
-          pub_rcv_nxt_reg[s]   <= {SEQ_W{1'b0}};
-          pub_rcv_lim_reg[s]   <= {SEQ_W{1'b0}};
-          pub_ts_recent_reg[s] <= {TS_W{1'b0}};
-          pub_snd_una_reg[s]   <= {SEQ_W{1'b0}};
-          pub_snd_lim_reg[s]   <= {SEQ_W{1'b0}};
+          pub_state_reg[s]   <= `MTOE_ST_CLOSED;
+          pub_rcv_nxt_reg[s] <= {SEQ_W{1'b0}};
+          pub_rcv_lim_reg[s] <= {SEQ_W{1'b0}};
+          pub_snd_una_reg[s] <= {SEQ_W{1'b0}};
+          pub_snd_lim_reg[s] <= {SEQ_W{1'b0}};
         end else if (w_valid_reg && (w_session_reg == ID)) begin
-          pub_state_reg[s]     <= w_state_reg;
-          pub_rcv_nxt_reg[s]   <= w_rcv_nxt;
-          pub_rcv_lim_reg[s]   <= w_rcv_nxt + w_rcv_wnd;
-          pub_ts_recent_reg[s] <= w_ts_recent;
-          pub_snd_una_reg[s]   <= w_snd_una;
-          pub_snd_lim_reg[s]   <= w_snd_una + w_snd_wnd;
+          pub_state_reg[s]   <= w_state_reg;
+          pub_rcv_nxt_reg[s] <= w_rcv_nxt;
+          pub_rcv_lim_reg[s] <= w_rcv_nxt + w_rcv_wnd;
+          pub_snd_una_reg[s] <= w_snd_una;
+          pub_snd_lim_reg[s] <= w_snd_una + w_snd_wnd;
         end
       end
 
@@ -1015,15 +1108,15 @@ module mtoe_rx_tcp #(
           prm_req_ts_reg[s]  <= 1'b0;
           prm_req_ws_reg[s]  <= 1'b0;
           prm_wscale_reg[s]  <= {WSCALE_W{1'b0}};
-          prm_rcv_wnd_reg[s] <= {32{1'b0}};
+          prm_wnd_set_reg[s] <= 1'b0;
         end else if (prm_valid && (prm_session == ID)) begin
           if ({{PRM_PAD_W{1'b0}}, prm_addr} == PRM_TCP_PARAMS) begin
             prm_req_ts_reg[s] <= prm_data[PRM_REQ_TS_BIT];
             prm_req_ws_reg[s] <= prm_data[PRM_REQ_WS_BIT];
             prm_wscale_reg[s] <= prm_data[PRM_WSCALE_LSB+:WSCALE_W];
           end
-          if ({{PRM_PAD_W{1'b0}}, prm_addr} == PRM_RCV_WND) begin
-            prm_rcv_wnd_reg[s] <= prm_data;
+          if (prm_wnd_write) begin
+            prm_wnd_set_reg[s] <= 1'b1;
           end
         end
       end
@@ -1031,7 +1124,6 @@ module mtoe_rx_tcp #(
       assign tcp_state[s*STATE_W+:STATE_W] = pub_state_reg[s];
       assign tcp_rcv_nxt[s*SEQ_W+:SEQ_W]   = pub_rcv_nxt_reg[s];
       assign tcp_rcv_lim[s*SEQ_W+:SEQ_W]   = pub_rcv_lim_reg[s];
-      assign tcp_ts_recent[s*TS_W+:TS_W]   = pub_ts_recent_reg[s];
       assign tcp_snd_una[s*SEQ_W+:SEQ_W]   = pub_snd_una_reg[s];
       assign tcp_snd_lim[s*SEQ_W+:SEQ_W]   = pub_snd_lim_reg[s];
     end

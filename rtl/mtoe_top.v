@@ -114,6 +114,8 @@ module mtoe_top #(
 
   // Session parameter write bus
   wire                               prm_valid;
+  wire                               prm_ready;
+  wire                               prm_take;
   wire [              SESSION_W-1:0] prm_session;
   wire [       `MTOE_PRM_ADDR_W-1:0] prm_addr;
   wire [                       31:0] prm_data;
@@ -189,6 +191,13 @@ module mtoe_top #(
   wire                               est_ts_ok;
   wire                               est_ws_ok;
 
+  // SYN received in SYN-SENT, and the SYN slot rebuilt for the SYN-ACK
+  wire                               synrcv_valid;
+  wire [              SESSION_W-1:0] synrcv_session;
+  wire                               synrcv_ts_ok;
+  wire                               synrcv_ws_ok;
+  wire [               SESSIONS-1:0] synack_ready;
+
   // Parsed receive beats and header events
   wire                               pb_valid;
   wire [           `MTOE_DATA_W-1:0] pb_data;
@@ -245,7 +254,9 @@ module mtoe_top #(
   wire [ SESSIONS*`MTOE_STATE_W-1:0] tcp_state;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim;
-  wire [    SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent;
+  wire                               ts_rd_valid;
+  wire [              SESSION_W-1:0] ts_rd_session;
+  wire [             `MTOE_TS_W-1:0] ts_rd_data;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim;
 
@@ -389,6 +400,10 @@ module mtoe_top #(
   wire [         `MTOE_REASON_W-1:0] st_tcp_reason;
   wire                               st_deliver_valid;
 
+  // Only the template unit can hold a parameter write, and the other units
+  // see it in the cycle it is taken
+  assign prm_take = prm_valid && prm_ready;
+
   // Host registers
   mtoe_regs #(
       .SESSIONS (SESSIONS),
@@ -429,6 +444,7 @@ module mtoe_top #(
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_chack_limit(cfg_chack_limit),
       .prm_valid      (prm_valid),
+      .prm_ready      (prm_ready),
       .prm_session    (prm_session),
       .prm_addr       (prm_addr),
       .prm_data       (prm_data),
@@ -534,6 +550,11 @@ module mtoe_top #(
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
+      .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
       .spec_busy_session(spec_busy_session),
@@ -598,7 +619,7 @@ module mtoe_top #(
   ) u_rx_lookup (
       .clk              (clk),
       .rst              (rst),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_take),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -716,7 +737,7 @@ module mtoe_top #(
       .vd_session       (vd_session),
       .vd_good          (vd_good),
       .vd_rcv_nxt       (vd_rcv_nxt),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_take),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -743,13 +764,19 @@ module mtoe_top #(
       .tcp_state        (tcp_state),
       .tcp_rcv_nxt      (tcp_rcv_nxt),
       .tcp_rcv_lim      (tcp_rcv_lim),
-      .tcp_ts_recent    (tcp_ts_recent),
+      .ts_rd_valid      (ts_rd_valid),
+      .ts_rd_session    (ts_rd_session),
+      .ts_rd_data       (ts_rd_data),
       .tcp_snd_una      (tcp_snd_una),
       .tcp_snd_lim      (tcp_snd_lim),
       .est_valid        (est_valid),
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
       .ctl_valid        (ctl_valid),
       .ctl_session      (ctl_session),
       .ctl_kind         (ctl_kind),
@@ -839,7 +866,7 @@ module mtoe_top #(
       .m_result_code    (m_result_code),
       .m_result_seq     (m_result_seq),
       .order_ready      (order_ready),
-      .prm_valid        (prm_valid),
+      .prm_valid        (prm_take),
       .prm_session      (prm_session),
       .prm_addr         (prm_addr),
       .prm_data         (prm_data),
@@ -935,6 +962,7 @@ module mtoe_top #(
       .rst         (rst),
       .cfg_mac_addr(cfg_mac_addr),
       .prm_valid   (prm_valid),
+      .prm_ready   (prm_ready),
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
@@ -974,6 +1002,7 @@ module mtoe_top #(
       .rtx_kind      (rtx_kind),
       .rtx_una       (rtx_una),
       .tmpl_ready    (tmpl_ready),
+      .synack_ready  (synack_ready),
       .tcp_state     (tcp_state),
       .tcp_snd_una   (tcp_snd_una),
       .rr_req_valid  (rr_req_valid),
@@ -1076,7 +1105,9 @@ module mtoe_top #(
       .tr_syn_ts      (tr_syn_ts),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
-      .tcp_ts_recent  (tcp_ts_recent),
+      .ts_rd_valid    (ts_rd_valid),
+      .ts_rd_session  (ts_rd_session),
+      .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (tcp_snd_una),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)

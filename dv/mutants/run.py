@@ -34,9 +34,13 @@ def plant(row, work):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # Edits elsewhere in the file move a line, so the nearest line with the
+    # old text is taken
+    recorded = int(row["line"]) - 1
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return False
+    index = min(matches, key=lambda i: abs(i - recorded))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:

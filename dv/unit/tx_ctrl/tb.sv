@@ -38,6 +38,7 @@ module tb;
   // DUT signals
   logic [`MTOE_MAC_W-1:0] cfg_mac_addr = 48'h02_00_5E_10_20_30;
   logic prm_valid = 0;
+  logic prm_ready;
   logic [SESSION_W-1:0] prm_session = 0;
   logic [`MTOE_PRM_ADDR_W-1:0] prm_addr = 0;
   logic [31:0] prm_data = 0;
@@ -149,6 +150,13 @@ module tb;
   logic [SESSIONS*32-1:0] tcp_rcv_nxt;
   logic [SESSIONS*32-1:0] tcp_rcv_lim;
   logic [SESSIONS*32-1:0] tcp_ts_recent;
+
+  // TS.Recent read port of the session engine, one cycle after the read
+  wire ts_rd_valid;
+  wire [SESSION_W-1:0] ts_rd_session;
+  logic [31:0] ts_rd_data;
+
+  always @(posedge clk) if (ts_rd_valid) ts_rd_data <= tcp_ts_recent[ts_rd_session*32+:32];
   logic [SESSIONS*32-1:0] tcp_snd_una;
   logic [SESSIONS*32-1:0] tcp_snd_lim;
   logic [SESSIONS*32-1:0] frame_snd_nxt;
@@ -173,6 +181,7 @@ module tb;
       .rst         (rst),
       .cfg_mac_addr(cfg_mac_addr),
       .prm_valid   (prm_valid),
+      .prm_ready   (prm_ready),
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
@@ -211,6 +220,8 @@ module tb;
       .rtx_kind      (rtx_kind),
       .rtx_una       (rtx_una),
       .tmpl_ready    (tmpl_ready),
+      // the SYN slot is always rebuilt here before a SYN-ACK is asked for
+      .synack_ready  ({SESSIONS{1'b1}}),
       .tcp_state     (tcp_state),
       .tcp_snd_una   (tcp_snd_una),
       .rr_req_valid  (rr_req_valid),
@@ -312,7 +323,9 @@ module tb;
       .tr_syn_ts      (tr_syn_ts),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
-      .tcp_ts_recent  (tcp_ts_recent),
+      .ts_rd_valid    (ts_rd_valid),
+      .ts_rd_session  (ts_rd_session),
+      .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (tcp_snd_una),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)
@@ -483,6 +496,47 @@ module tb;
 
   always @(posedge clk) if (rr_req_valid && rr_req_ready) reads <= reads + 1;
 
+  // Parameter words as the template RAM is written
+  typedef struct {
+    int session;
+    int index;
+    logic [63:0] data;
+  } prm_word_t;
+
+  prm_word_t prm_sent[$];
+  prm_word_t prm_landed[$];
+  bit prm_watch = 0;
+  int prm_stalls = 0;
+
+  always @(posedge clk) begin
+    if (!rst && prm_watch && u_tx_tmpl.prm_drain) begin
+      if (u_tx_tmpl.ram_addr[5:3] != 3'b011) begin
+        error($sformatf("parameter write to template word %0d", u_tx_tmpl.ram_addr[5:0]));
+      end
+      prm_landed.push_back('{int'(u_tx_tmpl.ram_addr[10:6]), int'(u_tx_tmpl.ram_addr[2:0]),
+                           u_tx_tmpl.ram_wdata});
+    end
+    if (!rst && prm_watch && prm_valid && !prm_ready) prm_stalls++;
+  end
+
+  // One parameter write per cycle whenever the template has room
+  task automatic prm_burst(int count);
+    @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      int s = 9 + n % 3;
+      int index = $urandom % 8;
+      logic [31:0] value = $urandom;
+      prm_valid   = 1;
+      prm_session = SESSION_W'(s);
+      prm_addr    = `MTOE_PRM_ADDR_W'((`MTOE_REG_PEER_MAC_LO - `MTOE_REG_SESSION) / 4 + index);
+      prm_data    = value;
+      prm_sent.push_back('{s, index, {32'd0, value}});
+      while (!prm_ready) @(negedge clk);
+      @(negedge clk);
+    end
+    prm_valid = 0;
+  endtask
+
   // Stimulus helpers
   task automatic ctl(int s, int kind, logic [31:0] seq = 0);
     @(negedge clk);
@@ -588,7 +642,7 @@ module tb;
 
   // SYN-ACK of a simultaneous open: the SYN slot is rebuilt with the options
   // agreed with the peer's SYN, then sent with SYN and ACK
-  task automatic check_synack(int s, bit ts_ok, bit ws_ok, string what);
+  task automatic check_synack(int s, bit ts_ok, bit ws_ok, int kind, string what);
     bytes_t none;
     bytes_t exp;
     Frame f;
@@ -618,7 +672,7 @@ module tb;
         none
     );
     p_req_ws[s] = req_ws;
-    ctl(s, `MTOE_CTL_SYN);
+    ctl(s, kind);
     get_frame(f);
     compare(f, exp, what);
     m_ip_id[s]++;
@@ -873,6 +927,55 @@ module tb;
     m_ip_id[r]++;
   endtask
 
+  // A session that closes drops every request but the owed RST, whether it
+  // closes before the grant, in the cycle of the request or while the
+  // requests wait behind an order frame
+  task automatic closed_drop(int s, int o, string what);
+    bytes_t exp_o;
+    bytes_t exp_r;
+    Frame f;
+    logic [31:0] rst_seq = 32'h2468_ACE0 + 32'(s);
+
+    ctl(s, `MTOE_CTL_ACK);
+    st_state[s] = `MTOE_ST_CLOSED;
+    tick(40);
+    if (rx_q.size() != 0 || tvalid) error({what, ": ACK sent after the close"});
+
+    ctl(s, `MTOE_CTL_DUPACK);
+    ctl(s, `MTOE_CTL_CHALLENGE);
+    tick(40);
+    if (rx_q.size() != 0 || tvalid) error({what, ": request of a CLOSED session sent"});
+
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+    launch_order(o, 3, 0, int'(cycle));
+    exp_o = expect_order(o, 3, m_snd_nxt[o], ord_pay);
+    while (!(tvalid && tready)) @(negedge clk);
+    ctl(s, `MTOE_CTL_ACK);
+    ctl(s, `MTOE_CTL_DUPACK);
+    ctl(s, `MTOE_CTL_CHALLENGE);
+    ctl(s, `MTOE_CTL_PROBE);
+    ctl(s, `MTOE_CTL_FIN);
+    st_state[s] = `MTOE_ST_CLOSED;
+    exp_r = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+    ctl(s, `MTOE_CTL_RST, rst_seq);
+    get_frame(f);
+    compare(f, exp_o, {what, " order"});
+    m_snd_nxt[o] += ord_pay.size();
+    m_ip_id[o]++;
+    get_frame(f);
+    compare(f, exp_r, {what, " owed RST"});
+    apply_ctl(s, `MTOE_CTL_RST);
+    tick(200);
+    if (rx_q.size() != 0) error($sformatf("%s: %0d frames after the RST", what, rx_q.size()));
+
+    // The session comes back, and its first request goes out alone
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+    check_ctl(s, `MTOE_CTL_ACK, 0, {what, " ACK after reopening"});
+    tick(40);
+    if (rx_q.size() != 0)
+      error($sformatf("%s: %0d stale frames after reopening", what, rx_q.size()));
+  endtask
+
   // Session open, SYN and handshake
   task automatic connect(int s);
     logic [31:0] isn = 32'hFFFF_FF00 + 32'(s * 64);
@@ -896,7 +999,8 @@ module tb;
     st_rcv_lim[s] = st_rcv_nxt[s] + 32'd65535;
     for (int k = 0; k < 4; k++) begin
       ts_now += 7;
-      check_synack(s, k[0], k[1], $sformatf("SYN-ACK s%0d ts_ok %0d ws_ok %0d", s, k[0], k[1]));
+      check_synack(s, k[0], k[1], `MTOE_CTL_SYNACK, $sformatf(
+                   "SYN-ACK s%0d ts_ok %0d ws_ok %0d", s, k[0], k[1]));
     end
 
     // Handshake settled
@@ -983,6 +1087,56 @@ module tb;
     check_ctl(5, `MTOE_CTL_ACK, 0, "ACK s5");
     for (int t = 0; t < 4; t++) check_order(5, t, 1, $sformatf("s5 order type %0d", t));
 
+    // A long burst of parameter writes while orders stream back to back into
+    // a MAC that takes every beat: every write lands once and in order
+    mac_mode  = MODE_FULL;
+    prm_watch = 1;
+    begin
+      bit burst_done = 0;
+      int burst_orders = 0;
+      fork
+        begin
+          prm_burst(600);
+          burst_done = 1;
+        end
+        begin
+          while (!burst_done) begin
+            check_order(burst_orders % TEST_SESSIONS, burst_orders % 2, 1, $sformatf(
+                        "order %0d during parameter burst", burst_orders));
+            burst_orders++;
+          end
+        end
+      join
+      while (u_tx_tmpl.prm_pend) @(negedge clk);
+      tick(2);
+      prm_watch = 0;
+      if (prm_landed.size() != prm_sent.size()) begin
+        error($sformatf(
+              "%0d of %0d parameter writes reached the template RAM",
+              prm_landed.size(),
+              prm_sent.size()
+              ));
+      end
+      foreach (prm_sent[k]) begin
+        if (k < prm_landed.size() && prm_landed[k] != prm_sent[k]) begin
+          error($sformatf(
+                "parameter write %0d landed as s%0d word %0d %h, sent s%0d word %0d %h",
+                k,
+                prm_landed[k].session,
+                prm_landed[k].index,
+                prm_landed[k].data,
+                prm_sent[k].session,
+                prm_sent[k].index,
+                prm_sent[k].data
+                ));
+          break;
+        end
+      end
+      if (prm_stalls < 100) error($sformatf("the burst was held for only %0d cycles", prm_stalls));
+      $display("parameter burst: %0d writes, %0d orders, held %0d cycles", prm_sent.size(),
+               burst_orders, prm_stalls);
+    end
+
     // Duplicate ACKs are owed one frame each
     begin
       bytes_t exp;
@@ -1003,6 +1157,11 @@ module tb;
     for (int s = 0; s < TEST_SESSIONS; s++) begin
       check_ctl(s, `MTOE_CTL_FIN, 0, $sformatf("FIN s%0d", s));
       check_ctl(s, `MTOE_CTL_FIN, 0, $sformatf("FIN again s%0d", s));
+    end
+
+    for (int mode = 0; mode < MAC_MODES; mode++) begin
+      mac_mode = mode;
+      closed_drop(1, 2, $sformatf("m%0d closed session", mode));
     end
 
     tick(20);

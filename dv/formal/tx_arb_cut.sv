@@ -1,0 +1,215 @@
+// Cut rules of the transmit arbiter
+`include "mtoe_defs.vh"
+
+module tx_arb_cut #(
+    parameter SESSIONS  = 2,
+    parameter SESSION_W = 1
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                   ord_req,
+    input wire                   ctl_valid,
+    input wire [  SESSION_W-1:0] ctl_session,
+    input wire [`MTOE_CTL_W-1:0] ctl_kind,
+    input wire [`MTOE_SEQ_W-1:0] ctl_seq,
+    input wire                   rtx_valid,
+    input wire [  SESSION_W-1:0] rtx_session,
+    input wire [`MTOE_RTX_W-1:0] rtx_kind,
+    input wire [`MTOE_SEQ_W-1:0] rtx_una,
+
+    input wire [              SESSIONS-1:0] tmpl_ready,
+    input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
+    input wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
+
+    input wire                    rr_req_ready,
+    input wire                    rr_desc_valid,
+    input wire                    rr_desc_found,
+    input wire [ `MTOE_SEQ_W-1:0] rr_desc_seq,
+    input wire [ `MTOE_LEN_W-1:0] rr_desc_len,
+    input wire [`MTOE_CSUM_W-1:0] rr_desc_sum,
+    input wire [`MTOE_TYPE_W-1:0] rr_desc_type,
+
+    input wire                   fs_ready,
+    input wire                   fs_end_valid,
+    input wire [  SESSION_W-1:0] fs_end_session,
+    input wire [`MTOE_STX_W-1:0] fs_end_kind,
+    input wire                   fs_end_cut,
+    input wire                   fs_end_poison,
+    input wire                   fs_end_sent
+);
+
+  wire                     rr_req_valid;
+  wire [    SESSION_W-1:0] rr_req_session;
+  wire [  `MTOE_SEQ_W-1:0] rr_req_una;
+  wire                     fs_valid;
+  wire [    SESSION_W-1:0] fs_session;
+  wire [  `MTOE_STX_W-1:0] fs_kind;
+  wire [`MTOE_FLAGS_W-1:0] fs_flags;
+  wire [ `MTOE_SLOT_W-1:0] fs_slot;
+  wire [  `MTOE_SEQ_W-1:0] fs_seq;
+  wire [  `MTOE_LEN_W-1:0] fs_len;
+  wire [ `MTOE_CSUM_W-1:0] fs_sum;
+  wire                     fs_cut;
+  wire                     fs_cuttable;
+  wire                     fs_rr_release;
+  wire                     txs_valid;
+  wire [    SESSION_W-1:0] txs_session;
+  wire [  `MTOE_STX_W-1:0] txs_kind;
+  wire                     arb_hold;
+
+  mtoe_tx_arb #(
+      .SESSIONS (SESSIONS),
+      .SESSION_W(SESSION_W)
+  ) u_arb (
+      .clk           (clk),
+      .rst           (rst),
+      .ord_req       (ord_req),
+      .ctl_valid     (ctl_valid),
+      .ctl_session   (ctl_session),
+      .ctl_kind      (ctl_kind),
+      .ctl_seq       (ctl_seq),
+      .rtx_valid     (rtx_valid),
+      .rtx_session   (rtx_session),
+      .rtx_kind      (rtx_kind),
+      .rtx_una       (rtx_una),
+      .tmpl_ready    (tmpl_ready),
+      .tcp_state     (tcp_state),
+      .tcp_snd_una   (tcp_snd_una),
+      .rr_req_valid  (rr_req_valid),
+      .rr_req_ready  (rr_req_ready),
+      .rr_req_session(rr_req_session),
+      .rr_req_una    (rr_req_una),
+      .rr_desc_valid (rr_desc_valid),
+      .rr_desc_found (rr_desc_found),
+      .rr_desc_seq   (rr_desc_seq),
+      .rr_desc_len   (rr_desc_len),
+      .rr_desc_sum   (rr_desc_sum),
+      .rr_desc_type  (rr_desc_type),
+      .fs_valid      (fs_valid),
+      .fs_ready      (fs_ready),
+      .fs_session    (fs_session),
+      .fs_kind       (fs_kind),
+      .fs_flags      (fs_flags),
+      .fs_slot       (fs_slot),
+      .fs_seq        (fs_seq),
+      .fs_len        (fs_len),
+      .fs_sum        (fs_sum),
+      .fs_cut        (fs_cut),
+      .fs_cuttable   (fs_cuttable),
+      .fs_rr_release (fs_rr_release),
+      .fs_end_valid  (fs_end_valid),
+      .fs_end_session(fs_end_session),
+      .fs_end_kind   (fs_end_kind),
+      .fs_end_cut    (fs_end_cut),
+      .fs_end_poison (fs_end_poison),
+      .fs_end_sent   (fs_end_sent),
+      .txs_valid     (txs_valid),
+      .txs_session   (txs_session),
+      .txs_kind      (txs_kind),
+      .arb_hold      (arb_hold)
+  );
+
+  // Reset first
+  reg first = 1'b1;
+  always @(posedge clk) first <= 1'b0;
+  always @* if (first) assume (rst);
+
+  function is_rtx;
+    input [`MTOE_STX_W-1:0] kind;
+    is_rtx = (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
+  endfunction
+
+  // Last end of each session and class, as seen at the ports. A frame
+  // withdrawn before its first beat (cut, not sent) was not cut on the wire.
+  // The cut goes with its request: a session that closes drops every request
+  // but the RST, and a buffer read that finds nothing ends a retransmission.
+  wire [SESSIONS-1:0] closed;
+  reg  [SESSIONS-1:0] closed_prev;
+  genvar g;
+  generate
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_closed
+      assign closed[g] = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
+    end
+  endgenerate
+  wire [SESSIONS-1:0] closing = closed & ~closed_prev;
+
+  reg [SESSION_W-1:0] read_session;
+  always @(posedge clk) begin
+    if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
+  end
+
+  reg [SESSIONS-1:0] ctl_cut_last;
+  reg [SESSIONS-1:0] rtx_cut_last;
+  reg [SESSIONS-1:0] ctl_cut_next;
+  reg [SESSIONS-1:0] rtx_cut_next;
+  always @* begin
+    ctl_cut_next = ctl_cut_last;
+    rtx_cut_next = rtx_cut_last;
+    if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
+      if (is_rtx(fs_end_kind)) begin
+        rtx_cut_next[fs_end_session] = fs_end_cut && fs_end_sent;
+      end else begin
+        ctl_cut_next[fs_end_session] = fs_end_cut && fs_end_sent &&
+            (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
+      end
+    end
+    if (rr_desc_valid && !rr_desc_found) rtx_cut_next[read_session] = 1'b0;
+    ctl_cut_next = ctl_cut_next & ~closing;
+    rtx_cut_next = rtx_cut_next & ~closed;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ctl_cut_last <= 0;
+      rtx_cut_last <= 0;
+      closed_prev  <= {SESSIONS{1'b1}};
+    end else begin
+      ctl_cut_last <= ctl_cut_next;
+      rtx_cut_last <= rtx_cut_next;
+      closed_prev  <= closed;
+    end
+  end
+
+  // The frame engine cuts or withdraws only a frame granted cuttable
+  reg [SESSIONS-1:0] ctl_granted_cuttable;
+  reg [SESSIONS-1:0] rtx_granted_cuttable;
+  always @(posedge clk) begin
+    if (rst) begin
+      ctl_granted_cuttable <= 0;
+      rtx_granted_cuttable <= 0;
+    end else if (fs_valid && fs_ready) begin
+      if (is_rtx(fs_kind)) rtx_granted_cuttable[fs_session] <= fs_cuttable;
+      else ctl_granted_cuttable[fs_session] <= fs_cuttable;
+    end
+  end
+  always @* begin
+    if (fs_end_valid && fs_end_cut && fs_end_kind != `MTOE_STX_ORDER) begin
+      assume (is_rtx(fs_end_kind) ? rtx_granted_cuttable[fs_end_session] :
+              ctl_granted_cuttable[fs_end_session]);
+    end
+  end
+  wire offer_cut_last = is_rtx(fs_kind) ? rtx_cut_last[fs_session] : ctl_cut_last[fs_session];
+
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      // never an order, and nothing beside an order request
+      assert (!(fs_valid && fs_kind == `MTOE_STX_ORDER));
+      assert (!(fs_valid && ord_req));
+
+      // a frame cut once is offered uncuttable
+      assert (!(fs_valid && fs_cuttable && offer_cut_last));
+
+    end
+  end
+
+  // Reachability
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      cover (fs_valid && !fs_cuttable && offer_cut_last);
+      cover (fs_valid && fs_ready && fs_cuttable && is_rtx(fs_kind));
+      cover (fs_end_valid && fs_end_cut && is_rtx(fs_end_kind));
+    end
+  end
+
+endmodule
