@@ -14,7 +14,7 @@ UNITS     := $(notdir $(wildcard dv/unit/*))
 #  DECLFILENAME: the macro models keep the PDK's module names.
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint test elab formal model unit toptest reset-x synth pnr $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab formal model unit toptest reset-x mutants synth pnr $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -61,6 +61,10 @@ reset-x:
 	  dv/gate/reset_x_tb.v $$(cat $(RTL_F)) $$(cat $(MACRO_F))
 	vvp -n $(BUILD)/reset_x/reset_x.vvp | tee $(BUILD)/reset_x/run.log | tail -n 3
 	grep -q '^PASS' $(BUILD)/reset_x/run.log
+
+# Planted faults of dv/mutants/mutants.tsv, each in its own copy of the tree
+mutants:
+	python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants --parallel 4 --jobs 2
 
 model:
 	model/run.sh
