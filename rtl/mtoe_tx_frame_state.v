@@ -41,6 +41,8 @@ module mtoe_tx_frame_state #(
   localparam ENTRY_W = `MTOE_IPID_W + 1;
 
   reg [SESSIONS*`MTOE_SEQ_W-1:0] snd_nxt_reg;
+  reg [SESSION_W-1:0] frame_session_reg;
+  reg frame_stale_reg;
 
   assign snd_nxt = snd_nxt_reg;
 
@@ -50,7 +52,7 @@ module mtoe_tx_frame_state #(
   wire [`MTOE_SEQ_W-1:0] done_base = done_syn ? done_seq :
       snd_nxt_reg[done_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
   wire [`MTOE_SEQ_W-1:0] done_sum = done_base + 1'b1;
-  wire done_moves = done_valid && (done_syn || (done_fin && !frame_fin_sent));
+  wire done_moves = done_valid && !frame_stale_reg && (done_syn || (done_fin && !frame_fin_sent));
 
   // Open wins over an event of the same session
   genvar s;
@@ -75,10 +77,28 @@ module mtoe_tx_frame_state #(
   // reads as IP ID zero with no FIN sent, and reset marks every entry fresh.
   reg [SESSIONS-1:0] fresh_reg;
   reg launch_fresh_reg;
-  wire write_back = cmt_valid || done_valid;
+
+  // A frame still in flight when its session is opened again belongs to the
+  // old connection. We drop its write-back, so the new connection keeps
+  // reading a fresh entry until one of its own frames ends.
   wire [SESSION_W-1:0] write_session = cmt_valid ? cmt_session : done_session;
+  wire stale = frame_stale_reg || (open_valid && open_session == write_session);
+  wire write_back = (cmt_valid || done_valid) && !stale;
   wire [ENTRY_W-1:0] write_entry = {frame_fin_sent || (done_valid && done_fin), frame_ip_id + 1'b1};
   wire [ENTRY_W-1:0] read_entry;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_stale_reg <= 1'b0;
+    end else if (launch) begin
+      frame_stale_reg <= 1'b0;
+    end else if (open_valid && open_session == frame_session_reg) begin
+      frame_stale_reg <= 1'b1;
+    end
+    if (launch) begin
+      frame_session_reg <= launch_session;
+    end
+  end
 
   integer f;
   always @(posedge clk) begin
@@ -88,7 +108,7 @@ module mtoe_tx_frame_state #(
       for (f = 0; f < SESSIONS; f = f + 1) begin
         if (open_valid && open_session == f[SESSION_W-1:0]) begin
           fresh_reg[f] <= 1'b1;
-        end else if (write_back && write_session == f[SESSION_W-1:0]) begin
+        end else if (write_back && launch_fresh_reg && write_session == f[SESSION_W-1:0]) begin
           fresh_reg[f] <= 1'b0;
         end
       end

@@ -1016,6 +1016,127 @@ module tb;
     tmpl_ready[s] = 1'b1;
   endtask
 
+  // Back-to-back frames of one session each stamp the IP ID the last one left
+  task automatic dupacks_back_to_back(int s, string what);
+    bytes_t exp;
+    Frame   f;
+    longint last_end = 0;
+    ctl(s, `MTOE_CTL_DUPACK);
+    ctl(s, `MTOE_CTL_DUPACK);
+    ctl(s, `MTOE_CTL_DUPACK);
+    for (int i = 0; i < 3; i++) begin
+      exp = expect_ctl(s, `MTOE_CTL_DUPACK, 0);
+      get_frame(f);
+      compare(f, exp, $sformatf("%s %0d", what, i));
+      if (i > 0 && mac_mode == MODE_FULL && f.first_cycle > last_end + 3) begin
+        error($sformatf("%s %0d: %0d cycles after the previous tlast", what, i,
+                        f.first_cycle - last_end));
+      end
+      last_end = f.last_cycle;
+      apply_ctl(s, `MTOE_CTL_DUPACK);
+    end
+  endtask
+
+  // An order starts a few cycles into an ACK of the same session. The ACK
+  // is either cut and sent again after the order, or ends good first.
+  task automatic order_behind_ack(int s, int delay, string what);
+    bytes_t exp;
+    Frame   f;
+    ctl(s, `MTOE_CTL_ACK);
+    while (!(tvalid && tready)) @(negedge clk);
+    @(negedge clk);
+    tick(delay);
+    launch_order(s, 0, 0, int'(cycle));
+    get_frame(f);
+    if (f.user) begin
+      compare_cut(f, expect_ctl(s, `MTOE_CTL_ACK, 0), {what, " cut ACK"});
+      exp = expect_order(s, 0, m_snd_nxt[s], ord_pay);
+      get_frame(f);
+      compare(f, exp, {what, " order"});
+      m_snd_nxt[s] += ord_pay.size();
+      m_ip_id[s]++;
+      exp = expect_ctl(s, `MTOE_CTL_ACK, 0);
+      get_frame(f);
+      compare(f, exp, {what, " ACK resent"});
+      apply_ctl(s, `MTOE_CTL_ACK);
+    end else begin
+      compare(f, expect_ctl(s, `MTOE_CTL_ACK, 0), {what, " ACK"});
+      apply_ctl(s, `MTOE_CTL_ACK);
+      exp = expect_order(s, 0, m_snd_nxt[s], ord_pay);
+      get_frame(f);
+      compare(f, exp, {what, " order"});
+      m_snd_nxt[s] += ord_pay.size();
+      m_ip_id[s]++;
+    end
+    b_valid[s] = 1;
+    b_seq[s]   = m_snd_nxt[s] - ord_pay.size();
+    b_type[s]  = 0;
+    b_pay[s]   = ord_pay;
+    tick(2);
+    if (frame_snd_nxt[s*32+:32] !== m_snd_nxt[s]) error({what, ": SND.NXT"});
+  endtask
+
+  // A session reopened while a RST of its old connection is still on the
+  // wire. The new connection starts from IP ID zero with no FIN sent, also
+  // when its first SYN is cut and sent again.
+  task automatic reopen_under_rst(int s, int o, string what);
+    bytes_t exp;
+    Frame f;
+    logic [31:0] isn = 32'h0BAD_F00D + 32'(s);
+    logic [31:0] rst_seq = m_snd_nxt[s];
+
+    st_state[s] = `MTOE_ST_CLOSED;
+    build(s, 0, 1, 1);
+    exp = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+    ctl(s, `MTOE_CTL_RST, rst_seq);
+    while (!(tvalid && tready)) @(negedge clk);
+    open_valid   = 1;
+    open_session = SESSION_W'(s);
+    open_isn     = isn;
+    @(negedge clk);
+    open_valid = 0;
+    get_frame(f);
+    compare(f, exp, {what, " old RST"});
+    m_snd_nxt[s] = isn;
+    m_ip_id[s] = 0;
+    m_fin_sent[s] = 0;
+
+    // First SYN cut by an order of another session
+    st_state[s] = `MTOE_ST_SYN_SENT;
+    st_snd_una[s] = isn;
+    st_snd_lim[s] = isn + 1;
+    exp = expect_ctl(s, `MTOE_CTL_SYN, 0);
+    ctl(s, `MTOE_CTL_SYN);
+    while (!(tvalid && tready)) @(negedge clk);
+    @(negedge clk);
+    launch_order(o, 1, 0, int'(cycle));
+    get_frame(f);
+    compare_cut(f, exp, {what, " first SYN"});
+    get_frame(f);
+    compare(f, expect_order(o, 1, m_snd_nxt[o], ord_pay), {what, " order"});
+    b_valid[o] = 1;
+    b_seq[o]   = m_snd_nxt[o];
+    b_type[o]  = 1;
+    b_pay[o]   = ord_pay;
+    m_snd_nxt[o] += ord_pay.size();
+    m_ip_id[o]++;
+    exp = expect_ctl(s, `MTOE_CTL_SYN, 0);
+    get_frame(f);
+    compare(f, exp, {what, " SYN retry"});
+    apply_ctl(s, `MTOE_CTL_SYN);
+
+    // The FIN of the new connection takes a fresh sequence number
+    st_state[s] = `MTOE_ST_ESTABLISHED;
+    st_snd_una[s] = isn + 1;
+    st_snd_lim[s] = isn + 1 + 32'd100000;
+    check_ctl(s, `MTOE_CTL_FIN, 0, {what, " FIN"});
+    tick(2);
+    if (frame_snd_nxt[s*32+:32] !== m_snd_nxt[s]) begin
+      error($sformatf("%s: SND.NXT %08x, expected %08x", what, frame_snd_nxt[s*32+:32],
+                      m_snd_nxt[s]));
+    end
+  endtask
+
   // Main sequence
   initial begin
     for (int s = 0; s < SESSIONS; s++) begin
@@ -1158,6 +1279,17 @@ module tb;
       check_ctl(s, `MTOE_CTL_FIN, 0, $sformatf("FIN s%0d", s));
       check_ctl(s, `MTOE_CTL_FIN, 0, $sformatf("FIN again s%0d", s));
     end
+
+    // IP ID and FIN-sent across back-to-back frames and a reopen
+    for (int mode = 0; mode < MAC_MODES; mode++) begin
+      mac_mode = mode;
+      dupacks_back_to_back(2, $sformatf("m%0d back-to-back duplicate ACK", mode));
+      for (int d = 0; d < 12; d++) begin
+        order_behind_ack(0, d, $sformatf("m%0d order %0d cycles into an ACK", mode, d));
+      end
+    end
+    mac_mode = MODE_FULL;
+    reopen_under_rst(3, 0, "reopen under a RST");
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin
       mac_mode = mode;
