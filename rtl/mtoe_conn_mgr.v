@@ -70,6 +70,7 @@ module mtoe_conn_mgr #(
     input  wire                 synrcv_ts_ok,
     input  wire                 synrcv_ws_ok,
     output wire [ SESSIONS-1:0] synack_ready,
+    input  wire [ SESSIONS-1:0] frame_busy,
 
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire                              spec_busy,
@@ -213,8 +214,11 @@ module mtoe_conn_mgr #(
   // The command goes first when both want the build port, because the
   // pending handshakes stay in their bits and lose nothing by waiting.
   wire bld_free = !bld_valid_reg && !bld_busy_reg;
-  wire cmd_build_grant = bld_free && (state_reg == S_BUILD);
-  wire syn_build_grant = bld_free && !cmd_build_grant && syn_any;
+
+  // A SYN-slot build waits while a frame of its session is granted or in
+  // flight, because a SYN retransmission would read the slot half rewritten.
+  wire cmd_build_grant = bld_free && (state_reg == S_BUILD) && !frame_busy[session_reg];
+  wire syn_build_grant = bld_free && !cmd_build_grant && syn_any && !frame_busy[syn_pick];
   wire est_build_grant = bld_free && !cmd_build_grant && !syn_any && est_any;
   wire bld_accept = bld_valid_reg && bld_ready;
 

@@ -197,6 +197,7 @@ module mtoe_top #(
   wire                               synrcv_ts_ok;
   wire                               synrcv_ws_ok;
   wire [               SESSIONS-1:0] synack_ready;
+  wire [               SESSIONS-1:0] frame_busy;
 
   // Parsed receive beats and header events
   wire                               pb_valid;
@@ -555,6 +556,7 @@ module mtoe_top #(
       .synrcv_ts_ok     (synrcv_ts_ok),
       .synrcv_ws_ok     (synrcv_ws_ok),
       .synack_ready     (synack_ready),
+      .frame_busy       (frame_busy),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
       .spec_busy_session(spec_busy_session),
@@ -1110,7 +1112,8 @@ module mtoe_top #(
       .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (tcp_snd_una),
       .ts_now         (ts_now),
-      .frame_snd_nxt  (frame_snd_nxt)
+      .frame_snd_nxt  (frame_snd_nxt),
+      .frame_busy     (frame_busy)
   );
 
 endmodule

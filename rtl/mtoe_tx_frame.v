@@ -92,7 +92,8 @@ module mtoe_tx_frame #(
     input  wire [          `MTOE_TS_W-1:0] ts_rd_data,
     input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
     input  wire [          `MTOE_TS_W-1:0] ts_now,
-    output wire [SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt
+    output wire [SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt,
+    output wire [            SESSIONS-1:0] frame_busy
 );
 
   localparam OVL_BYTES = 56;
@@ -315,6 +316,14 @@ module mtoe_tx_frame #(
   );
 
   assign ord_ack = hdr_ack;
+
+  // Sessions with a frame granted this cycle or in flight
+  genvar b;
+  generate
+    for (b = 0; b < SESSIONS; b = b + 1) begin : g_busy
+      assign frame_busy[b] = (launch && l_session == b) || (cur_active_reg && cur_session_reg == b);
+    end
+  endgenerate
 
   // Read stage register (data from the template and payload arrive here)
   reg s1_valid_reg;

@@ -11,6 +11,9 @@ module mtoe_conn_mgr_chk (
     input logic bld_valid,
     input logic bld_ready,
     input logic bld_done,
+    input logic [4:0] bld_session,
+    input logic bld_full,
+    input logic [31:0] frame_busy,
     input logic lk_cmd_valid,
     input logic lk_cmd_done
 );
@@ -51,6 +54,13 @@ module mtoe_conn_mgr_chk (
   assert property (@(posedge clk) disable iff (rst) lk_open |-> !lk_cmd_valid);
   a_hev_held :
   assert property (@(posedge clk) disable iff (rst) hev_valid && !hev_ready |=> hev_valid);
+  // No SYN-slot build starts under a frame of its session
+  logic [31:0] busy_prev;
+  always_ff @(posedge clk) busy_prev <= frame_busy;
+
+  a_syn_build_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      $rose(bld_valid) && !bld_full |-> !busy_prev[bld_session]);
   a_bld_held :
   assert property (@(posedge clk) disable iff (rst) bld_valid && !bld_ready |=> bld_valid);
 

@@ -55,6 +55,7 @@ module tb;
   logic [SESSION_W-1:0] synrcv_session = '0;
   logic synrcv_ts_ok = 1'b0;
   logic synrcv_ws_ok = 1'b0;
+  logic [SESSIONS-1:0] frame_busy = '0;
   wire [SESSIONS-1:0] synack_ready;
   logic [SESSIONS*4-1:0] tcp_state = '0;
   logic spec_busy = 1'b0;
@@ -119,6 +120,7 @@ module tb;
       .synrcv_session   (synrcv_session),
       .synrcv_ts_ok     (synrcv_ts_ok),
       .synrcv_ws_ok     (synrcv_ws_ok),
+      .frame_busy       (frame_busy),
       .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
@@ -477,6 +479,24 @@ module tb;
     set_state(6, `MTOE_ST_CLOSED);
     command(`MTOE_CMD_OPEN, 6, 32'h700, `MTOE_REFUSE_NONE, "reopen");
     check(!synack_ready[6] && !tmpl_ready[6], "OPEN clears synack_ready and tmpl_ready");
+    trace.delete();
+
+    // The peer's SYN arrives while our SYN retransmission is still being
+    // sent: the rebuild waits for the frame to end
+    frame_busy[6] = 1'b1;
+    set_state(6, `MTOE_ST_SYN_RECEIVED);
+    synrcv_valid   = 1'b1;
+    synrcv_session = 6;
+    synrcv_ts_ok   = 1'b1;
+    synrcv_ws_ok   = 1'b0;
+    step();
+    synrcv_valid = 1'b0;
+    step(40);
+    check(trace.size() == 0, "SYN slot rebuilt under a frame of the session");
+    frame_busy[6] = 1'b0;
+    step(60);
+    expect_trace('{"build syn"}, 6, "SYN-ACK rebuild after the frame");
+    check(synack_ready[6], "synack_ready after the delayed rebuild");
     trace.delete();
 
     // Handshakes of many sessions settling back to back are all built, one
