@@ -209,7 +209,20 @@ The IP ID and FIN-sent bits live in a 32 x 17 regfile, read when a frame
 is launched and written back with the stamped IP ID plus one when a frame
 completes or an order commits. OPEN marks a session fresh in a flop
 instead of writing the regfile, so the one write port stays free for the
-frame that ends in the same cycle. The transmit header is
+frame that ends in the same cycle. A fresh session reads as IP ID 0 with
+no FIN sent, and only the write-back of a frame launched while fresh
+clears the flop. A frame still in flight when OPEN arrives belongs to the
+old connection, so its write-back and its SND.NXT step are dropped. The
+write lands in the cycle the last beat is accepted (or the commit), and
+the next launch comes a cycle later at the earliest, because the frame
+engine takes one frame at a time and a cut frame writes nothing. So the
+launch read always sees the previous frame's ID plus one, and three
+duplicate ACKs sent back to back carry k, k+1 and k+2.
+
+A SYN-slot build does not start while a frame of its session is granted
+or in flight (``frame_busy``). In a simultaneous open the SYN
+retransmission granted just before the peer's SYN arrives is therefore
+sent whole from the old slot, and the rebuild follows it. The transmit header is
 54, 58 (VLAN), 66 (timestamps) or 70 bytes (both), payload follows right
 after it, and the checksum beat is beat 6 in all four variants (TCP
 checksum at bytes 50 and 51, or 54 and 55 with VLAN).

@@ -758,6 +758,11 @@ Published state
      - ``mtoe_conn_mgr``
      - The SYN slot holds the options agreed with the peer, so a SYN-ACK
        can be sent from it. Cleared by OPEN.
+   * - ``frame_busy``
+     - ``mtoe_tx_frame``
+     - A frame of the session is granted in this cycle or is in flight,
+       from its launch to the cycle its last beat is accepted. Not
+       registered.
    * - ``conn_closing``
      - ``mtoe_conn_mgr``
      - CLOSE has been requested. No new order is started on the session.
@@ -814,11 +819,19 @@ Only one command is in progress at a time.
   ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
   cycle before ``bld_done``. A SYN-ACK must not be requested before the
   rebuild's ``bld_done``. Builds take the port in this order: the running
-  command, SYN-ACK rebuilds, then builds after the handshake.
+  command, SYN-ACK rebuilds, then builds after the handshake. A SYN-slot
+  build (OPEN, BUILD or the rebuild before a SYN-ACK) is not started while
+  ``frame_busy`` of its session is high, so a SYN already granted is sent
+  whole from the old slot.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
-  ``mtoe_rtx_buf`` sets the session's open bit.
+  ``mtoe_rtx_buf`` sets the session's open bit. A frame of the session
+  launched before ``open_*`` (a RST of the old connection, say) still goes
+  out, but its end changes neither SND.NXT, the IP ID nor the FIN-sent bit.
+  A frame launched in the same cycle as ``open_*`` counts as one of the new
+  connection. The first frame of the new connection stamps IP ID 0, also
+  when an earlier attempt of it was cut.
 * ``hev_*`` to ``mtoe_rx_tcp``: a valid/ready host event (OPEN with the ISN,
   CLOSE, ABORT, READBACK, WINDOW with the receive window), answered by a
   one-cycle ``hev_done`` with ``hev_refuse`` and, for READBACK, the
@@ -887,7 +900,11 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
        carries its SEQ in ``ctl_seq``. SYN and SYNACK set one flag, and
        the frame takes flags SYN and ACK when the session is SYN-RECEIVED
        at send time. Every control frame carries the RCV.NXT and window
-       current at send time.
+       current at send time. Send time is the grant, the cycle
+       ``mtoe_tx_frame`` takes the frame. While ``tmpl_ready`` of the
+       session is low only SYN, SYN-ACK and RST (the RST only from SYN-SENT
+       or SYN-RECEIVED, from the SYN slot) are granted and every other
+       request waits, so no frame reads a control slot that is not built.
    * - ``rtx_*``
      - ``mtoe_tx_arb``
      - Retransmit the first segment ending beyond ``rtx_una`` (FAST or RTO),
