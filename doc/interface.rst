@@ -385,7 +385,7 @@ Readiness
 ~~~~~~~~~
 
 ``order_ready[s*4 + t]`` is high when session s is ESTABLISHED or
-CLOSE-WAIT, its control and order templates are built, no CLOSE is pending,
+CLOSE-WAIT, its control template is built, no CLOSE is pending,
 and a message of type t has room under three limits: 64 pages on the
 session's list, the free pages of the pool, and the peer's window
 (SND.NXT + length within SND.UNA + SND.WND). Each page holds 256 bytes and
@@ -498,6 +498,18 @@ FIN-WAIT-2 runs the long timer with the ``TIME_WAIT`` interval. It is
 armed on entering FIN-WAIT-2 and restarted by every segment whose data is
 accepted in FIN-WAIT-2. Segments without accepted data (pure ACKs,
 out-of-order data) do not restart it.
+
+In ESTABLISHED and CLOSE-WAIT the long timer is the keepalive (RFC 9293
+section 3.8.4). Every segment that passes the sequence and ACK checks
+restarts it with the ``KEEPALIVE`` interval, the peer's ACK of a probe
+included, and each expiry sends a keepalive probe and restarts it. When
+``RETRY`` probes in a row have gone unanswered, the next keepalive expiry
+aborts the connection as the RTO does at its retry limit. A RST with SEQ =
+SND.NXT is sent, the session moves to CLOSED, its pages return to the free
+list and one RETRY_LIMIT record with SND.UNA is raised. A ``RETRY`` of 0
+is taken as 1. For example, with ``KEEPALIVE`` = 40 and ``RETRY`` = 3, a
+peer that falls silent at TSval tick 0 gets probes at ticks 40, 80 and 120
+and the RST at tick 160, each within the timer's resolution.
 
 Registers
 ---------
@@ -680,6 +692,12 @@ Where requests meet
    * - Timer expiry and the ACK that cancels it
      - The session engine re-checks the expiry against its current state,
        so an RTO expiry with nothing outstanding does nothing.
+   * - Keepalive expiry at the retry limit and a segment from the peer
+     - The session engine decides events in the order it takes them. If it
+       accepted a segment of the session after the previous keepalive
+       expiry, the expiry at the limit sends a probe instead of the abort,
+       because the count may have been taken before the segment's restart
+       reached the timers.
    * - Delayed ACK and a commit
      - The commit cancels the delayed ACK only if RCV.NXT still equals the
        ACK number the order frame carried.
@@ -816,8 +834,9 @@ Only one command is in progress at a time.
   ``bld_ws_ok`` allows it. OPEN and BUILD set both high, and the rebuild
   before a SYN-ACK sets them to what the peer's SYN carried. With
   ``bld_full`` high it builds the control slot with the settled options.
-  ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
-  cycle before ``bld_done``. A SYN-ACK must not be requested before the
+  ``tr_vlan``, ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift``
+  change in the cycle before ``bld_done``, ``tr_vlan`` on every build and
+  the others on the build of their own slot. A SYN-ACK must not be requested before the
   rebuild's ``bld_done``. Builds take the port in this order: the running
   command, SYN-ACK rebuilds, then builds after the handshake. A SYN-slot
   build (OPEN, BUILD or the rebuild before a SYN-ACK) is not started while
@@ -837,7 +856,8 @@ Only one command is in progress at a time.
   one-cycle ``hev_done`` with ``hev_refuse`` and, for READBACK, the
   ``rb_*`` snapshot taken in the decide stage of the event.
 
-``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
+``mtoe_rx_tcp`` answers the segment that establishes the connection (the
+peer's SYN-ACK, or in a simultaneous open its ACK or SYN-ACK) with a
 one-cycle ``est_*`` pulse carrying the settled options, and
 ``mtoe_conn_mgr`` then builds the control slot and sets
 ``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
@@ -927,9 +947,11 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
        SND.UNA for the RTT sample.
 
 ``mtoe_timers`` sends expiries to the session engine as ``tev_*``
-(valid/ready), with ``tev_limit`` set on the RTO expiry that reaches the
-retry limit. The session engine re-checks every expiry against its
-current state, so a stale one does nothing.
+(valid/ready), with ``tev_limit`` set on the RTO or keepalive expiry that
+reaches the retry limit. The session engine re-checks every expiry against
+its current state, so a stale one does nothing. It restarts the keepalive
+with KEEPALIVE for a segment from the peer and with KEEPALIVE_AGAIN after
+its own probe, and only KEEPALIVE_AGAIN leaves the probe count running.
 
 Order path
 ~~~~~~~~~~
@@ -993,9 +1015,11 @@ is queued, so a build started after a write always sees it. Template reads
 run at most a few beats ahead of the MAC, and a held checksum beat reuses
 its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
 therefore leaves more free cycles than the parameter bus can fill at one
-write in two cycles, so the queue cannot overflow. A MAC that takes a beat
-every cycle can overflow it under a long burst of parameter writes. and ``fs_*`` passes the next frame from the arbiter to
-the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+write in two cycles. A MAC that takes a beat every cycle can fill the
+queue under a long burst of parameter writes, and then ``prm_ready`` is
+low and the register block holds the write until it is taken.
+
+``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 
