@@ -4,17 +4,22 @@ VERILATOR ?= verilator
 YOSYS     ?= yosys
 SLANG     ?= slang
 JOBS      ?= $(shell nproc)
+PAR       ?= 2
+SEED      ?= 1
+COVERAGE  ?= 0
+PYTHON    ?= python3
 export TMPDIR := /tmp
 
 RTL_F     := rtl/mtoe_top.f
 MACRO_F   := dv/macros/macros.f
 UNITS     := $(notdir $(wildcard dv/unit/*))
+UNIT_COVER := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0)
 
 # Lint waivers, each with its reason:
 #  DECLFILENAME: the macro models keep the PDK's module names.
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint test elab model unit toptest synth pnr $(addprefix unit-,$(UNITS))
+.PHONY: all lint test coverage elab model synth pnr $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -32,22 +37,25 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
-test: unit toptest
+# Every unit and top-level test in dv/tests/tests.txt, PAR at a time
+test:
+	$(MAKE) -C dv/tb model-check BUILD=$(abspath $(BUILD))/verif
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --par $(PAR) --jobs $(JOBS)
+
+# Line and branch coverage of rtl/ and the cover points, from every test
+# in the list built with coverage
+coverage:
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/cov --par $(PAR) --jobs $(JOBS) --coverage
+	$(PYTHON) dv/coverage/report.py --build $(BUILD)/cov --rtl rtl \
+	  --exclude dv/coverage/exclusions.txt --known doc/known_issues.rst
 
 # Unit testbenches: dv/unit/NAME/tb.sv (module tb) with dv/unit/NAME/files.f
-unit:
-	dv/scripts/run_tests.sh $(BUILD) $(UNITS)
-
-# Top-level tests of the Verilator harness, listed in dv/tests/tests.txt
-toptest:
-	$(MAKE) -C dv/tb test BUILD=$(abspath $(BUILD))/verif VERILATOR=$(VERILATOR) JOBS=$(JOBS)
-
 $(addprefix unit-,$(UNITS)): unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl -DMTOE_USE_MACROS \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl -DMTOE_USE_MACROS $(UNIT_COVER) \
 	  --top-module tb -Mdir $(BUILD)/unit/$* -o tb -f dv/unit/$*/files.f dv/unit/$*/tb.sv \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || (tail -30 $(BUILD)/unit/$*/build.log; exit 1)
-	cd $(BUILD)/unit/$* && ./tb > run.log 2>&1; rc=$$?; tail -5 run.log; \
+	cd $(BUILD)/unit/$* && ./tb +verilator+seed+$(SEED) > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  grep -q '^PASS' run.log && [ $$rc -eq 0 ]
 
 model:

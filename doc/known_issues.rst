@@ -3,9 +3,8 @@ Known issues
 
 Each entry is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness that a test or a reading of the design found,
-with its reason. A failing test stays in its list (``dv/tests/tests.txt``
-with the expected status ``fail``, or ``dv/tests/known_failures.txt`` for
-a unit testbench), so CI reports it without failing.
+with its reason. A failing test stays in ``dv/tests/tests.txt`` with the
+expected status ``fail``, so CI reports it without failing.
 
 Failing tests
 -------------
@@ -50,10 +49,9 @@ Targets not yet met or not measured
 Features not yet built
 ----------------------
 
-* CI has lint, test and elab only. The coverage, formal and mutants
-  targets are not written, so there is no coverage figure, no SymbiYosys
-  proof (the single-ownership proof of the buffer among them) and no
-  mutant table. No cover points are collected.
+* CI has lint, test, elab and coverage. The formal and mutants targets
+  are not written, so there is no SymbiYosys proof (the single-ownership
+  proof of the buffer among them) and no mutant table.
 * The gate-level check of the synthesized netlist (one top-level test,
   and Icarus from unknown values) is not written.
 * Simultaneous open is minimal: a bare SYN in SYN-SENT moves the session

@@ -1,28 +1,54 @@
 #!/usr/bin/env python3
-"""Runs top-level tests from the list file, checks each capture with tshark and prints a summary."""
+"""Builds and runs the unit and top-level tests of a list in parallel."""
 import argparse
+import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.abspath(os.path.join(HERE, "..", ".."))
 FUZZ = os.path.join(HERE, "fuzz_frames.py")
 PCAP_CHECK = os.path.join(HERE, "pcap_check.py")
+COVER_SV = os.path.join(REPO, "dv", "checkers", "cover", "mtoe_cover.sv")
+COVER_FLAGS = "--coverage-line --coverage-user"
+# gcc takes many minutes over the one function that registers every
+# coverage point at -O2, so the cold code of a coverage build is compiled
+# without optimisation.
+COVER_OPT = "-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0"
+UNIT_PREFIX = "unit:"
+
+
+class Row:
+    def __init__(self, name, seed, expect, extra, where):
+        self.name, self.seed, self.expect, self.extra, self.where = name, seed, expect, extra, where
+
+    @property
+    def unit(self):
+        return self.name.startswith(UNIT_PREFIX)
+
+    @property
+    def label(self):
+        return f"{self.name} seed {self.seed}"
 
 
 def read_list(path):
-    tests = []
+    rows = []
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
             fields = line.split()
-            name, seed, expect = fields[0], int(fields[1]), fields[2]
-            tests.append((name, seed, expect, fields[3:]))
-    return tests
+            where = f"{path}:{number}"
+            if len(fields) < 3 or not fields[1].isdigit() or fields[2] not in ("pass", "fail"):
+                raise SystemExit(f"{where}: expected NAME SEED pass|fail [ARGS], got '{line}'")
+            rows.append(Row(fields[0], int(fields[1]), fields[2], fields[3:], where))
+    return rows
 
 
 def scapy_python():
@@ -34,85 +60,195 @@ def scapy_python():
     return "python3"
 
 
-def run_one(args, name, seed, extra):
-    os.makedirs(args.out, exist_ok=True)
-    log_path = os.path.join(args.out, f"{name}_{seed}.log")
-    command = [args.tb, "--test", name, "--seed", str(seed), "--out", args.out] + extra
+def run_command(command, log_path, timeout, env=None, cwd=None):
+    """Runs a command with its output in a log; returns (exit code, output)."""
+    try:
+        run = subprocess.run(command, capture_output=True, text=True, env=env, cwd=cwd,
+                             timeout=timeout or None)
+        output, code = run.stdout + run.stderr, run.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        output += f"\nwall-clock timeout after {timeout} s\n"
+        code = -1
+    with open(log_path, "w") as handle:
+        handle.write(" ".join(command) + "\n" + output)
+    return code, output
+
+
+def first_error(output, code):
+    prefixes = ("ERROR", "%Error", "pcap check: frame", "aborted", "wall-clock", "pcap check: tshark",
+                "pcap check: no", "FAIL", "coverage:")
+    errors = [line for line in output.splitlines() if line.startswith(prefixes)]
+    return errors[0] if errors else f"exit code {code}"
+
+
+def build_top(args):
+    """Builds mtoe_tb once; returns (path or None, reason)."""
+    if args.tb:
+        return (args.tb, "") if os.path.exists(args.tb) else (None, f"testbench {args.tb} not built")
+    verif = os.path.join(args.build, "verif")
+    os.makedirs(verif, exist_ok=True)
+    command = ["make", "--no-print-directory", "-C", os.path.join(REPO, "dv", "tb"), "tb",
+               f"BUILD={verif}", f"JOBS={args.jobs}"]
+    if args.coverage:
+        command += [f"EXTRA_VFLAGS={COVER_FLAGS} {COVER_OPT}", f"EXTRA_SV={COVER_SV}", "COPT="]
+    code, output = run_command(command, os.path.join(args.build, "tb_build.log"), 0)
+    if code != 0:
+        return None, "testbench build failed, see " + os.path.join(args.build, "tb_build.log")
+    return os.path.join(verif, "mtoe_tb"), ""
+
+
+def coverage_file(args, row):
+    name = row.name.replace(UNIT_PREFIX, "unit_")
+    return os.path.join(args.build, "data", f"{name}_{row.seed}.dat")
+
+
+def collect_coverage(args, row, source, output):
+    """Moves the run's coverage data into the data folder; a run without it fails."""
+    if not args.coverage:
+        return True, output
+    if not os.path.exists(source):
+        return False, output + f"\ncoverage: no data written at {source}\n"
+    shutil.move(source, coverage_file(args, row))
+    return True, output
+
+
+def run_unit(args, row):
+    name = row.name[len(UNIT_PREFIX):]
+    if not os.path.isdir(os.path.join(REPO, "dv", "unit", name)):
+        return False, f"no testbench dv/unit/{name}"
+    command = ["make", "--no-print-directory", "-C", REPO, f"unit-{name}", f"BUILD={args.build}",
+               f"JOBS={args.jobs}", f"SEED={row.seed}"]
+    if args.coverage:
+        command.append("COVERAGE=1")
+    log_path = os.path.join(args.build, f"unit-{name}_{row.seed}.out")
+    source = os.path.join(args.build, "unit", name, "coverage.dat")
+    if os.path.exists(source):
+        os.remove(source)
+    code, output = run_command(command, log_path, args.timeout)
+    passed = code == 0
+    if passed:
+        passed, output = collect_coverage(args, row, source, output)
+    return passed, "" if passed else first_error(output, code)
+
+
+def run_top(args, row, tb):
+    out = args.out
+    os.makedirs(out, exist_ok=True)
+    command = [tb, "--test", row.name, "--seed", str(row.seed), "--out", out] + row.extra
     if args.frames:
         command += ["--frames", str(args.frames)]
     env = dict(os.environ, MTOE_FUZZ_SCRIPT=FUZZ, MTOE_PYTHON=args.python)
-    start = time.time()
-    try:
-        run = subprocess.run(command, capture_output=True, text=True, env=env,
-                             timeout=args.timeout or None)
-        output, code = run.stdout + run.stderr, run.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-            else (expired.stdout or "")
-        output += f"\nwall-clock timeout after {args.timeout} s\n"
-        code = -1
-    elapsed = time.time() - start
-    passed = code == 0 and re.search(rf"^PASS {re.escape(name)} ", output, re.M) is not None
+    log_path = os.path.join(out, f"{row.name}_{row.seed}.log")
+    code, output = run_command(command, log_path, args.timeout, env=env)
+    passed = code == 0 and re.search(rf"^PASS {re.escape(row.name)} ", output, re.M) is not None
 
     # Capture check, with the warnings the test itself declared
-    pcap = os.path.join(args.out, f"{name}_{seed}.pcap")
+    pcap = os.path.join(out, f"{row.name}_{row.seed}.pcap")
     expects = re.findall(r"^EXPECT_WARNING (.*)$", output, re.M)
     check_command = [sys.executable, PCAP_CHECK, pcap] + [x for e in expects for x in ("--expect", e)]
     if os.path.exists(pcap):
         check = subprocess.run(check_command, capture_output=True, text=True)
-        output += check.stdout + check.stderr
+        tail = check.stdout + check.stderr
         if check.returncode != 0:
             passed = False
     else:
-        output += "pcap check: no capture written\n"
+        tail = "pcap check: no capture written\n"
         passed = False
-
-    with open(log_path, "w") as handle:
-        handle.write(" ".join(command) + "\n" + output)
-    reason = ""
-    if not passed:
-        errors = [l for l in output.splitlines() if l.startswith(("ERROR", "pcap check: frame", "aborted",
-                                                                   "wall-clock", "pcap check: tshark",
-                                                                   "pcap check: no"))]
-        reason = errors[0] if errors else f"exit code {code}"
+    if passed:
+        passed, tail = collect_coverage(args, row, os.path.join(out, f"{row.name}_{row.seed}.dat"), tail)
+    with open(log_path, "a") as handle:
+        handle.write(tail)
+    output += tail
     measures = re.findall(r"^MEASURE .*$", output, re.M)
-    return passed, elapsed, reason, measures
+    return passed, "" if passed else first_error(output, code), measures
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--tb", required=True)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--list")
-    parser.add_argument("--only")
+    parser.add_argument("--list", default=os.path.join(REPO, "dv", "tests", "tests.txt"))
+    parser.add_argument("--only", help="run this test alone (unit:NAME for a unit testbench)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=0)
+    parser.add_argument("--build", default=os.path.join(REPO, "build"))
+    parser.add_argument("--tb", help="a built mtoe_tb to use instead of building one")
+    parser.add_argument("--out", help="run folder of the top-level tests")
+    parser.add_argument("--par", type=int, default=int(os.environ.get("PAR", "2")))
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage and the cover points, and keep each run's data")
     args = parser.parse_args()
 
+    args.build = os.path.abspath(args.build)
+    args.out = os.path.abspath(args.out or os.path.join(args.build, "verif", "run"))
+    if args.tb:
+        args.tb = os.path.abspath(args.tb)
     if args.only:
-        tests = [(args.only, args.seed, "pass", [])]
+        rows = [Row(args.only, args.seed, "pass", [], "--only")]
     else:
-        tests = read_list(args.list)
+        rows = read_list(args.list)
+    os.makedirs(args.build, exist_ok=True)
+    if args.coverage:
+        data = os.path.join(args.build, "data")
+        shutil.rmtree(data, ignore_errors=True)
+        os.makedirs(data)
+        with open(os.path.join(args.build, "runs.txt"), "w") as handle:
+            for row in rows:
+                handle.write(coverage_file(args, row) + "\n")
     args.python = scapy_python()
-    if not os.path.exists(args.tb):
-        print(f"testbench {args.tb} not built")
-        return 1
 
-    failures = 0
-    for name, seed, expect, extra in tests:
-        passed, elapsed, reason, measures = run_one(args, name, seed, extra)
-        if passed:
-            status = "PASS" if expect == "pass" else "XPASS"
+    # The testbench is built once, alongside the unit testbenches
+    top_build = {}
+    builder = None
+    if any(not row.unit for row in rows):
+        builder = threading.Thread(target=lambda: top_build.update(tb=build_top(args)))
+        builder.start()
+
+    def top_tb():
+        builder.join()
+        return top_build["tb"]
+
+    def job(row):
+        start = time.time()
+        if row.unit:
+            passed, reason = run_unit(args, row)
+            measures = []
         else:
-            status = "FAIL" if expect == "pass" else "XFAIL"
-        if status == "FAIL":
-            failures += 1
-        print(f"{status:6} {name:22} seed {seed:<6} {elapsed:7.1f} s  {reason}")
-        for line in measures:
-            print(f"       {line}")
-    print(f"{len(tests)} tests, {failures} unexpected failures")
-    return 1 if failures else 0
+            tb, reason = top_tb()
+            if tb is None:
+                passed, measures = False, []
+            else:
+                passed, reason, measures = run_top(args, row, tb)
+        return passed, reason, measures, time.time() - start
+
+    # Units first, because each builds its own testbench
+    order = sorted(range(len(rows)), key=lambda i: not rows[i].unit)
+    counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.par)) as pool:
+        futures = {pool.submit(job, rows[i]): rows[i] for i in order}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            passed, reason, measures, elapsed = future.result()
+            if row.expect == "pass":
+                status = "PASS" if passed else "FAIL"
+            else:
+                status = "XPASS" if passed else "XFAIL"
+            counts[status] += 1
+            note = reason
+            if status == "XPASS":
+                note = f"listed as fail at {row.where} but passed"
+            print(f"{status:6} {row.name:24} seed {row.seed:<6} {elapsed:7.1f} s  {note}", flush=True)
+            for line in measures:
+                print(f"       {line}", flush=True)
+
+    unexpected = counts["FAIL"] + counts["XPASS"]
+    print(f"{counts['XFAIL']} expected failures, {counts['XPASS']} unexpected passes, "
+          f"{counts['FAIL']} unexpected failures")
+    print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL'] + counts['XFAIL']} failed")
+    return 1 if unexpected else 0
 
 
 if __name__ == "__main__":

@@ -36,15 +36,18 @@ fakeram and fakeregfile macros.
 The test command, also run by `.ci/run`:
 
 ```
-make lint test elab
+make lint test elab coverage
 ```
 
 `lint` runs Verilator `-Wall` and slang on the behavioural and the
-macro-mapped build. `test` builds and runs every unit testbench in
-`dv/unit/` and the top-level tests listed in `dv/tests/tests.txt`
-(Verilator harness in `dv/tb/` with its C++ reference model, and tshark
-checking both directions' pcap files). `elab` reads the whole design into
-Yosys and fails on any latch, loop, undriven or multiply driven net.
+macro-mapped build. `test` runs every row of `dv/tests/tests.txt`, the
+unit testbenches in `dv/unit/` and the top-level tests (Verilator harness
+in `dv/tb/` with its C++ reference model, and tshark checking both
+directions' pcap files), `PAR` at a time. `elab` reads the whole design
+into Yosys and fails on any latch, loop, undriven or multiply driven net.
+`coverage` runs the same list built with line coverage and the cover
+points, and fails below 90 % of the RTL's lines or branches or on a missed
+cover point, unless the miss stands in `doc/known_issues.rst`.
 
 Outside CI: `make model` runs the two Murphi models with rumur,
 `make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test, and
