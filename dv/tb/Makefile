@@ -4,20 +4,21 @@ REPO      := $(abspath $(TB)/../..)
 BUILD     ?= $(REPO)/build/verif
 VERILATOR ?= verilator
 JOBS      ?= 8
+COPT      ?= -O2
 PYTHON    ?= python3
 TEST      ?= e2e_basic
 SEED      ?= 1
 FUZZ_FRAMES_LONG ?= 200000
 
 RTL      := $(sort $(wildcard $(REPO)/rtl/*.v)) $(sort $(wildcard $(REPO)/dv/macros/*.v))
-CHECKERS := $(sort $(wildcard $(REPO)/dv/checkers/*.sv))
+CHECKERS := $(sort $(wildcard $(REPO)/dv/checkers/*.sv)) $(EXTRA_SV)
 TB_SRCS  := $(sort $(wildcard $(TB)/*.cpp $(TB)/model/*.cpp $(TB)/tests/*.cpp))
 TB_HDRS  := $(sort $(wildcard $(TB)/*.h $(TB)/model/*.h)) $(REPO)/sw/mtoe_regs.h
 MODEL_SRCS := $(TB)/net.cpp $(sort $(wildcard $(TB)/model/*.cpp)) $(TB)/check/model_check.cpp
 
 VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-lint -Wno-style -I$(REPO)/rtl -DMTOE_USE_MACROS --top-module mtoe_top \
-          -CFLAGS "-O2 -std=c++17 -I$(TB)"
+          -CFLAGS "$(COPT) -std=c++17 -I$(TB)" $(EXTRA_VFLAGS)
 
 .PHONY: tb run test fuzz-long model-check clean
 

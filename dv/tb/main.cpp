@@ -7,6 +7,9 @@
 
 #include "bench.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 static std::map<std::string, TestFunction>& registry() {
   static std::map<std::string, TestFunction> tests;
@@ -101,6 +104,11 @@ int main(int argc, char** argv) {
          (unsigned long long)bench.rx_frames_offered, bench.errors);
   if (!aborted.empty()) printf("aborted: %s\n", aborted.c_str());
   bool pass = bench.errors == 0 && aborted.empty();
+
+#if VM_COVERAGE
+  std::string coverage_path = options.out_dir + "/" + options.test + "_" + std::to_string(options.seed) + ".dat";
+  Verilated::threadContextp()->coveragep()->write(coverage_path.c_str());
+#endif
   printf("%s %s seed %u\n", pass ? "PASS" : "FAIL", options.test.c_str(), options.seed);
   return pass ? 0 : 1;
 }
