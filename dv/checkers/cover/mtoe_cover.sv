@@ -191,7 +191,7 @@ module mtoe_cover #(
       (end_kind != `MTOE_STX_RTX_RTO);
 
   c_grant_order :
-  cover property (grant && grant_kind == `MTOE_STX_ORDER);
+  cover property (mtoe_top.u_tx_frame.ord_launch);
   c_grant_rtx_fast :
   cover property (grant && grant_kind == `MTOE_STX_RTX_FAST);
   c_grant_rtx_rto :
@@ -309,16 +309,14 @@ module mtoe_cover #(
   c_wrap_rx_tcp_ack :
   cover property (event_fire && straddle(mtoe_top.sev_ack, event_snd_una));
 
-  // The buffer compares SND.UNA with the head SEQ and each segment end
-  logic [SEQ_W-1:0] lookup_una;
-  always_ff @(posedge clk)
-    if (mtoe_top.rr_req_valid && mtoe_top.rr_req_ready)
-      lookup_una <= mtoe_top.rr_req_una;
+  // The buffer compares SND.UNA with the head SEQ for a lookup or a reclaim
+  wire buffer_compare = (mtoe_top.u_rtx_buf.u_list.sq_state_reg == mtoe_top.u_rtx_buf.u_list.SQ_IDLE) &&
+      (mtoe_top.u_rtx_buf.u_list.pick_lookup || mtoe_top.u_rtx_buf.u_list.pick_reclaim);
+  wire [SEQ_W-1:0] buffer_head_seq =
+      mtoe_top.u_rtx_buf.u_list.head_seq_reg[mtoe_top.u_rtx_buf.u_list.idle_target];
 
   c_wrap_rtx_buf :
-  cover property (mtoe_top.rr_desc_valid && mtoe_top.rr_desc_found && straddle(
-      mtoe_top.rr_desc_seq, lookup_una
-  ));
+  cover property (buffer_compare && straddle(mtoe_top.u_rtx_buf.u_list.idle_una, buffer_head_seq));
   c_wrap_timers_rtt :
   cover property (mtoe_top.u_timers.is_rtt && mtoe_top.u_timers.timing_reg[mtoe_top.u_timers.cmd_session] &&
                   straddle(
