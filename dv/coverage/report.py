@@ -41,7 +41,7 @@ def point_lines(point):
 
 
 def read_exclusions(path, rtl):
-    """Rows of FILE LINES KIND TEXT | REASON; the text must still be on the first line."""
+    """Rows of FILE LINES KIND TEXT | REASON, where the text must still be on the first line."""
     rows = []
     problems = []
     with open(path) as handle:
@@ -55,8 +55,11 @@ def read_exclusions(path, rtl):
                 problems.append(f"{path}:{number}: expected FILE LINES KIND TEXT | REASON")
                 continue
             name, span, kind, text = fields
-            low, _, high = span.partition("-")
-            low, high = int(low), int(high or low)
+            if span == "file":
+                low, high = 1, 1 << 30
+            else:
+                low, _, high = span.partition("-")
+                low, high = int(low), int(high or low)
             source = os.path.join(rtl, name)
             try:
                 with open(source) as src:
@@ -159,7 +162,10 @@ def main():
         lines = line_hits.get(name, {})
         branches = branch_hits.get(name, {})
         if not lines and not branches:
-            failures.append(f"no coverage points in {name}")
+            if any(rule[0] == name and rule[2] == 1 << 30 for rule in exclusions):
+                print(f"{name:28} {'excluded':>15}")
+            else:
+                failures.append(f"no coverage points in {name}")
             continue
         counts = [sum(lines.values()), len(lines), sum(branches.values()), len(branches)]
         totals = [a + b for a, b in zip(totals, counts)]

@@ -94,9 +94,11 @@ def build_top(args):
                f"BUILD={verif}", f"JOBS={args.jobs}"]
     if args.coverage:
         command += [f"EXTRA_VFLAGS={COVER_FLAGS} {COVER_OPT}", f"EXTRA_SV={COVER_SV}", "COPT="]
+    start = time.time()
     code, output = run_command(command, os.path.join(args.build, "tb_build.log"), 0)
     if code != 0:
         return None, "testbench build failed, see " + os.path.join(args.build, "tb_build.log")
+    print(f"BUILT  mtoe_tb in {time.time() - start:.0f} s", flush=True)
     return os.path.join(verif, "mtoe_tb"), ""
 
 
