@@ -46,6 +46,40 @@ Targets not yet met or not measured
 * The fuzz target of 200,000 frames runs outside CI
   (``make -C dv/tb fuzz-long``). CI runs two seeds of 15,000 frames.
 
+Missed cover points
+-------------------
+
+``make coverage`` reaches 78 of the 99 cover points. The 21 below are
+missed because no test drives their flow, so each needs a new top-level
+test.
+
+* ``c_state_close_wait``, ``c_state_last_ack``,
+  ``c_move_established_to_close_wait``, ``c_move_close_wait_to_last_ack``,
+  ``c_move_close_wait_to_closed`` and ``c_move_last_ack_to_closed``: the
+  peer never closes first. Every test closes from the engine's side.
+* ``c_state_closing``, ``c_move_fin_wait_1_to_closing``,
+  ``c_move_closing_to_time_wait`` and ``c_move_closing_to_closed``: no
+  simultaneous close, in which the peer's FIN arrives before the ACK of
+  ours.
+* ``c_move_fin_wait_1_to_time_wait``: the peer never acknowledges our FIN
+  and sends its own in one segment.
+* ``c_move_fin_wait_1_to_closed`` and ``c_move_syn_sent_to_closed``: no
+  RST, ABORT or retry limit while the session is in FIN-WAIT-1 or
+  SYN-SENT.
+* ``c_state_syn_received``, ``c_move_syn_sent_to_syn_received``,
+  ``c_move_syn_received_to_established`` and
+  ``c_move_syn_received_to_closed``: no test sends a bare SYN to a session
+  in SYN-SENT (simultaneous open).
+* ``c_drop_no_session``: no test sends a well-formed frame whose 4-tuple
+  is not in the lookup.
+* ``c_drop_rst_invalid``: the fuzz sends RSTs in the window only, never
+  outside it.
+* ``c_deadline_fold_busy``: no order has a late field still being folded
+  at its checksum request (a field taken in the cycle before the MAC
+  takes beat 5).
+* ``c_phase_t7``: no test runs the MAC model with ``pacing`` 0, so the
+  deadline at t+7 with the MAC ready in every cycle is not reached.
+
 Features not yet built
 ----------------------
 

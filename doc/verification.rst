@@ -155,9 +155,19 @@ Assumptions where the specification is open
 Tests
 -----
 
-Each test is ``mtoe_tb --test NAME --seed N``. ``dv/tests/tests.txt``
-lists the tests that ``make test`` runs, with a seed and an expected
-status, so a known failure can stay in the suite.
+Each top-level test is ``mtoe_tb --test NAME --seed N``.
+``dv/tests/tests.txt`` lists every test that ``make test`` runs, one a
+line, as a name, a seed, the expected status (``pass`` or ``fail``) and any
+extra arguments. A unit testbench is a row named ``unit:NAME``, which
+builds and runs ``dv/unit/NAME``, for example::
+
+    unit:rx_tcp        1  pass
+    rx_b2b             1  pass  --frames 1500
+
+A known failure stays in the list as ``fail``, and the same test has a
+line in the known issues. The runner fails on a test that fails against
+``pass`` and also on one that passes against ``fail``, so the list must be
+changed once the fault is fixed.
 
 .. list-table::
    :header-rows: 1
@@ -402,6 +412,160 @@ Longer runs use ``run_tests.py --only stress_mix --seed N --frames
 divergence, by calling ``mtoe_tb`` directly, so without the tshark
 step.
 
+Coverage
+--------
+
+``make coverage`` runs every row of ``dv/tests/tests.txt`` again, built
+with Verilator's ``--coverage-line`` and ``--coverage-user``, with the
+cover checker ``dv/checkers/cover/mtoe_cover.sv`` bound to ``mtoe_top`` in
+the top-level build. Each run writes its own data file, the runs are
+merged with ``verilator_coverage``, and ``dv/coverage/report.py`` prints
+the line and branch figures of every file in ``rtl/`` and in total, and
+every cover point as hit or missed. Only ``rtl/*.v`` counts, so the
+checkers, the testbenches and the macro models in ``dv/macros`` are left
+out. A point is counted once for its source position, and it is hit when
+any instance of its module reached it in any run.
+
+The target is 90 % of the lines and 90 % of the branches, taken on the
+totals. The per-file figures are printed for reading and are not held to
+the target. The report script fails when a total is below target, when a
+cover point is missed, when a run of the list left no data, when the
+merged data has no points or a file of ``rtl/`` has none that the
+exclusions do not name, and when an exclusion no longer matches its line. A missed figure or cover point
+passes only when ``doc/known_issues.rst`` carries it: the figure as a
+``line coverage`` or ``branch coverage`` entry with its number, and a
+cover point by its name in literal quotes.
+
+How the figures are counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator places a line point at the start of every block (an
+``always`` body, a ``begin`` group, an ``else if`` arm or a case item),
+and the point carries the source lines that the block runs straight
+through. A branch point is placed on each arm of an ``if`` (the ``else``
+arm is counted even when the source has none) and of a ``? :``
+expression. We count:
+
+* a line as every source line that a line or branch point names, hit
+  when any point that names it was reached, which is what
+  ``verilator_coverage --write-info`` reports as lcov line data;
+* a branch as every ``if`` arm, every ``? :`` arm, and every case item
+  including ``default``. Verilator files case items as line points, so the
+  script adds them to the branches itself.
+
+So an ``if`` without ``else`` whose condition was always true shows as a
+missed branch but not as a missed line, and a case item that was never
+selected is a missed line and a missed branch.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion, one a line, with
+the file, the line or line range (or ``file`` for all of it), the kind of
+point (or ``all``), the text that must still stand on the first line, and
+the reason. A rule whose text has moved fails the report, so the list has
+to follow the RTL. At present it names three whole files and no lines:
+``mtoe_top.v`` and ``mtoe_rtx_buf.v`` hold only instances and assigns,
+which carry no points, and the behavioural array of ``mtoe_ram_1r1w.v`` is
+never compiled because every test builds with ``MTOE_USE_MACROS`` and
+every 1R1W instance maps to a macro.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover checker reads the top-level nets and a few signals inside the
+units by their hierarchical names, and each point is a ``cover
+property`` sampled on the clock outside reset. The report lists every
+point by its label with its hit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Points
+     - Hit when
+   * - ``c_result_*``
+     - ``m_result_valid`` with each of the seven result codes.
+   * - ``c_drop_*``
+     - The parser's or the session engine's statistics event carries
+       each of the 23 drop reasons.
+   * - ``c_state_*``
+     - Any session's published state is each of the ten TCP states.
+   * - ``c_move_*``
+     - Any session's published state moves along one of the 21
+       transitions the engine implements: CLOSED to SYN-SENT, SYN-SENT to
+       ESTABLISHED, SYN-RECEIVED or CLOSED, SYN-RECEIVED to ESTABLISHED or
+       CLOSED, ESTABLISHED to FIN-WAIT-1, CLOSE-WAIT or CLOSED, FIN-WAIT-1
+       to FIN-WAIT-2, CLOSING, TIME-WAIT or CLOSED, FIN-WAIT-2 to TIME-WAIT
+       or CLOSED, CLOSE-WAIT to LAST-ACK or CLOSED, CLOSING to TIME-WAIT
+       or CLOSED, LAST-ACK to CLOSED and TIME-WAIT to CLOSED.
+   * - ``c_grant_*``
+     - The arbiter hands the frame engine a frame of each kind: order,
+       fast and RTO retransmission, and the control kinds ACK, DUPACK,
+       CHALLENGE, RST, SYN, FIN and PROBE.
+   * - ``c_cut_*``, ``c_poison``
+     - A control frame, a fast retransmission and an RTO retransmission
+       each end cut, and an order frame ends poisoned.
+   * - ``c_deadline_*``
+     - Each row of the outcome table at the deadline, taken at the
+       checksum request: SENT, ABORTED, DEADLINE with no commit, with
+       payload missing and with a fold in progress, WINDOW, STATE, and an
+       abort in the deadline cycle turning DEADLINE into ABORTED.
+   * - ``c_phase_t*``
+     - The pacing phase, seen as the cycle after the start in which the
+       checksum request comes (the MAC taking beat 5), for orders launched
+       in their start cycle: t+7 with the MAC ready in every cycle, and
+       t+12 to t+16 at 10 Gb/s.
+   * - ``c_page_cap``, ``c_page_cap_refused``, ``c_pool_empty``
+     - A session holds 64 pages, a start is refused while one does, and
+       ``FREE_PAGES`` reaches zero.
+   * - ``c_wrap_*``
+     - A comparison of two SEQs that lie on either side of 2^32 (less
+       than 2^30 apart) in each unit that compares SEQs: delivery (header
+       SEQ against the predicted RCV.NXT), the session engine (segment SEQ
+       against RCV.NXT, and ACK against SND.UNA), the buffer (a found
+       segment against the SND.UNA of the lookup), the RTT timer (ACK
+       against the end of the timed segment), the speculative controller
+       (the order's end against the send limit at the checksum request)
+       and its readiness table (SND.NXT against the send limit).
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+Measured by ``make coverage`` over the 39 rows of the list (13 unit
+testbenches and 26 top-level runs), with the three whole-file exclusions
+of ``dv/coverage/exclusions.txt`` and no others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Counted
+   * - Line coverage of ``rtl/``
+     - 90 %
+     - 99.0 %
+     - 3,412 of 3,448 lines
+   * - Branch coverage of ``rtl/``
+     - 90 %
+     - 98.0 %
+     - 1,319 of 1,346 branches
+   * - Cover points
+     - every point
+     - 78 of 99
+     - 21 missed
+
+The lowest files are ``mtoe_exc.v`` at 92.9 % of its branches and
+``mtoe_tx_arb.v`` at 94.1 %, and ``mtoe_rx_tcp_decide.v`` has the most
+lines missed (13 of 388). The 21 missed cover points are listed by name
+in the known issues. They are whole flows that no test drives: the
+passive side of a close (CLOSE-WAIT, LAST-ACK), a simultaneous open or
+close (SYN-RECEIVED, CLOSING), any close from SYN-SENT or FIN-WAIT-1, an
+unknown 4-tuple, an out-of-window RST, a late field still folding at the
+checksum request, and the MAC ready in every cycle.
+
 Measured targets
 ----------------
 
@@ -515,11 +679,18 @@ the bound.
 Running
 -------
 
-``make -C dv/tb tb`` builds ``mtoe_tb`` and ``make -C dv/tb test`` runs
-``model_check`` and every test in the list. ``make -C dv/tb run TEST=name
-SEED=n`` runs one test, and ``make -C dv/tb fuzz-long`` runs the 200,000
-frame fuzz. ``BUILD`` sets the build folder. Logs and captures go to
-``$(BUILD)/run``, and the summary prints every measured figure.
+``make test`` runs ``model_check`` and then ``dv/scripts/run_tests.py``
+on the whole list. The runner builds ``mtoe_tb`` once and each unit
+testbench it needs, runs ``PAR`` tests at a time (2 unless set, with
+``JOBS`` compile jobs each), checks every top-level capture with tshark,
+prints one line per test with its measured figures, and ends with a line
+such as ``39 passed, 0 failed``. It exits non-zero on any unexpected
+status. One test runs with ``run_tests.py --only NAME --seed N`` (add
+``--frames K`` or ``--timeout 0`` for long runs, and ``--tb`` to use a
+testbench already built). ``make unit-NAME`` builds and runs one unit
+testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
+``BUILD`` sets the build folder. Logs and captures go to
+``$(BUILD)/verif/run`` and unit logs to ``$(BUILD)/unit/NAME``.
 
 Status
 ------
@@ -527,8 +698,9 @@ Status
 Every test in the list passes against the RTL, in about two minutes of
 simulation when ``make test`` runs them one after another. The two
 15,000-frame fuzz runs take most of that. ``make -C dv/tb
-fuzz-long`` runs the 200,000-frame fuzz on seed 1. Coverage points are not
-yet collected.
+fuzz-long`` runs the 200,000-frame fuzz on seed 1. ``make coverage``
+meets both line and branch targets and misses 21 of the 99 cover points
+(see Coverage results above).
 
 These are not yet checked at the top level: the 11-field overlay for beats
 16 and up filling, a carry into the high half of a 64-bit counter, a
