@@ -96,7 +96,7 @@ Ports
    * - ``s_start_type``
      - in
      - 2
-     - Message type, which selects the template slot and the length.
+     - Message type, which selects the message length.
    * - ``s_order_tdata``, ``s_order_tkeep``
      - in
      - 64, 8
@@ -209,10 +209,12 @@ the beat of that frame presented in t+1 was registered before the start
 was seen and goes out unchanged. The frame's next beat is its last, with
 ``tlast`` and ``tuser`` set, and the order's beat 0 is presented in the
 cycle after that cut beat is accepted. At 10 Gb/s pacing this puts beat 0
-four or five cycles after the start. A control frame or retransmission granted in
-the cycle before an order start, whose first beat has not yet been
-presented, is withdrawn without a beat on the wire, and that counts as its
-one cut.
+four or five cycles after the start. A control frame or retransmission
+granted in the cycle before an order start, whose first beat has not yet
+been presented, is withdrawn without a beat on the wire. A withdrawal does
+not count as the frame's one cut, so its next attempt can still be cut
+(for example an ACK granted in the idle cycle after an order's tlast and
+withdrawn by the next start).
 
 The transmit header is 54 bytes (Ethernet, IPv4 without options, TCP
 without options), 58 bytes with an 802.1Q tag, 66 bytes with the
@@ -224,6 +226,18 @@ or 58 bytes) are sent unpadded, and the MAC pads them. A SYN carries its
 options in the order NOP, NOP, timestamps (when requested), MSS, then NOP,
 window scale (when requested), so TSval and TSecr sit at the same bytes as
 in every later frame.
+
+In a simultaneous open the engine answers the peer's SYN with a SYN-ACK.
+It is the SYN frame with flags SYN and ACK, SEQ equal to the ISN, ACK
+equal to RCV.NXT and an unscaled window. Before it is sent the SYN slot
+is rebuilt so that it carries only the options agreed with the peer's SYN
+(RFC 7323 sections 2.2 and 3.2). MSS is always present. Window scale is
+present only if it was requested and the peer's SYN carried it, and
+timestamps likewise. With timestamps on, TSecr is TS.Recent. A SYN
+retransmitted after that rebuild carries the same reduced options. For
+example, a session that requests both options and meets a SYN without
+timestamps sends a 70-byte SYN-ACK (MSS and window scale, no VLAN tag)
+whose TCP header is 28 bytes.
 
 The arbiter grants frames in this class order: an order, a fast
 retransmission, an RTO retransmission, then control segments round-robin
@@ -389,9 +403,10 @@ refilled, and after an order's last beat while a fast retransmission is
 waiting or another transmit request has waited more than 256 cycles. The
 last rule keeps a continuous stream of orders from starving
 retransmissions and control segments. The wait is counted from the last
-grant of any frame, so when several requests are waiting behind a
-continuous stream of orders they are served one frame per hold, in class
-order.
+grant of any frame that was not withdrawn, so when several requests are
+waiting behind a continuous stream of orders they are served one frame per
+hold, in class order, and repeated withdrawals cannot hold a request back
+past the limit.
 
 Strategy receive stream
 -----------------------
@@ -656,15 +671,16 @@ Published state
        of any length can be linked.
    * - ``tmpl_ready``
      - ``mtoe_conn_mgr``
-     - The control and order slots of the session are built for the
+     - The control slot of the session is built for the
        current connection. Cleared by OPEN.
    * - ``conn_closing``
      - ``mtoe_conn_mgr``
      - CLOSE has been requested. No new order is started on the session.
    * - ``wnd_blocked``
      - ``mtoe_tx_spec``
-     - ``order_ready`` is low only because the peer's window is too small.
-       The timers send window probes at the RTO interval while it is high.
+     - The ``order_ready`` bit of the session's longest startable type is
+       low only because the peer's window is too small. The timers send
+       window probes at the RTO interval while it is high.
    * - ``ts_now``
      - ``mtoe_timers``
      - The TSval clock, one count per ``TS_DIV`` microsecond ticks.
@@ -698,10 +714,15 @@ Only one command is in progress at a time.
 * ``lk_cmd_*`` to ``mtoe_rx_lookup``: a one-cycle pulse to insert the staged
   key as the session's entry or to delete the entry, answered by a
   one-cycle ``lk_cmd_done`` with ``lk_cmd_refuse``.
-* ``bld_*`` to ``mtoe_tx_tmpl``: a valid/ready build request, ``bld_full``
-  low for the SYN slot alone and high for the control and four order slots
-  with the settled options (``bld_ts_ok``, ``bld_ws_ok``), answered by a
-  one-cycle ``bld_done``.
+* ``bld_*`` to ``mtoe_tx_tmpl``: a valid/ready build request answered by
+  a one-cycle ``bld_done``. With ``bld_full`` low it builds the SYN slot,
+  and each requested option is kept only where ``bld_ts_ok`` or
+  ``bld_ws_ok`` allows it. OPEN and BUILD set both high, and the rebuild
+  before a SYN-ACK sets them to what the peer's SYN carried. With
+  ``bld_full`` high it builds the control slot with the settled options.
+  ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
+  cycle before ``bld_done``. A SYN-ACK must not be requested before the
+  rebuild's ``bld_done``.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
@@ -713,7 +734,7 @@ Only one command is in progress at a time.
 
 ``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
 one-cycle ``est_*`` pulse carrying the settled options, and
-``mtoe_conn_mgr`` then builds the control and order slots and sets
+``mtoe_conn_mgr`` then builds the control slot and sets
 ``tmpl_ready``.
 
 Receive path
@@ -846,7 +867,18 @@ used. One read is in progress
 at a time.
 
 Inside the transmit path, ``tr_*`` reads the template RAM (data one cycle
-after the address) and ``fs_*`` passes the next frame from the arbiter to
+after the address). Every slot other than SYN reads the control template,
+because templates carry no payload length. The frame engine stamps the IP
+total length and adds the payload length to both checksums, taking the
+length from ``ord_len`` or ``fs_len``. Template reads always get the RAM
+port. Parameter writes are queued (up to 16) and written in cycles without
+a template read, and a build reads the parameters back only when no write
+is queued, so a build started after a write always sees it. Template reads
+run at most a few beats ahead of the MAC, and a held checksum beat reuses
+its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
+therefore leaves more free cycles than the parameter bus can fill at one
+write in two cycles, so the queue cannot overflow. A MAC that takes a beat
+every cycle can overflow it under a long burst of parameter writes. and ``fs_*`` passes the next frame from the arbiter to
 the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
