@@ -523,8 +523,8 @@ point by its label with its hit count.
      - A comparison of two SEQs that lie on either side of 2^32 (less
        than 2^30 apart) in each unit that compares SEQs: delivery (header
        SEQ against the predicted RCV.NXT), the session engine (segment SEQ
-       against RCV.NXT, and ACK against SND.UNA), the buffer (a found
-       segment against the SND.UNA of the lookup), the RTT timer (ACK
+       against RCV.NXT, and ACK against SND.UNA), the buffer (the head
+       segment's SEQ against SND.UNA when its sequencer fetches it), the RTT timer (ACK
        against the end of the timed segment), the speculative controller
        (the order's end against the send limit at the checksum request)
        and its readiness table (SND.NXT against the send limit).

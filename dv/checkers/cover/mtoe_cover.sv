@@ -310,18 +310,16 @@ module mtoe_cover #(
   cover property (event_fire && straddle(mtoe_top.sev_ack, event_snd_una));
 
   // The buffer compares SND.UNA with the head SEQ for a lookup or a reclaim
-  wire buffer_compare = (mtoe_top.u_rtx_buf.u_list.sq_state_reg == mtoe_top.u_rtx_buf.u_list.SQ_IDLE) &&
-      (mtoe_top.u_rtx_buf.u_list.pick_lookup || mtoe_top.u_rtx_buf.u_list.pick_reclaim);
-  wire [SEQ_W-1:0] buffer_head_seq =
-      mtoe_top.u_rtx_buf.u_list.head_seq_reg[mtoe_top.u_rtx_buf.u_list.idle_target];
+  wire buffer_compare = mtoe_top.u_rtx_buf.u_list.sq_state_reg == mtoe_top.u_rtx_buf.u_list.SQ_FETCH;
 
   c_wrap_rtx_buf :
-  cover property (buffer_compare && straddle(mtoe_top.u_rtx_buf.u_list.idle_una, buffer_head_seq));
+  cover property (buffer_compare && straddle(
+      mtoe_top.u_rtx_buf.u_list.sq_una_reg, mtoe_top.u_rtx_buf.u_list.srec_seq
+  ));
   c_wrap_timers_rtt :
   cover property (mtoe_top.u_timers.is_rtt && mtoe_top.u_timers.timing_reg[mtoe_top.u_timers.cmd_session] &&
                   straddle(
-      mtoe_top.u_timers.in_tcmd_value_reg,
-      mtoe_top.u_timers.timed_end_reg[mtoe_top.u_timers.cmd_session]
+      mtoe_top.u_timers.in_tcmd_value_reg, mtoe_top.u_timers.timed_end
   ));
   c_wrap_tx_spec :
   cover property (deadline_sample && straddle(
