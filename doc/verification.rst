@@ -167,7 +167,8 @@ builds and runs ``dv/unit/NAME``, for example::
 A known failure stays in the list as ``fail``, and the same test has a
 line in the known issues. The runner fails on a test that fails against
 ``pass`` and also on one that passes against ``fail``, so the list must be
-changed once the fault is fixed.
+changed once the fault is fixed. A row that cannot run (no such
+testbench or test, or a failed build) is an error whatever it expects.
 
 .. list-table::
    :header-rows: 1

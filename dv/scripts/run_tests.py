@@ -120,7 +120,7 @@ def collect_coverage(args, row, source, output):
 def run_unit(args, row):
     name = row.name[len(UNIT_PREFIX):]
     if not os.path.isdir(os.path.join(REPO, "dv", "unit", name)):
-        return False, f"no testbench dv/unit/{name}"
+        return None, f"no testbench dv/unit/{name}"
     command = ["make", "--no-print-directory", "-C", REPO, f"unit-{name}", f"BUILD={args.build}",
                f"JOBS={args.jobs}", f"SEED={row.seed}"]
     if args.coverage:
@@ -145,6 +145,8 @@ def run_top(args, row, tb):
     env = dict(os.environ, MTOE_FUZZ_SCRIPT=FUZZ, MTOE_PYTHON=args.python)
     log_path = os.path.join(out, f"{row.name}_{row.seed}.log")
     code, output = run_command(command, log_path, args.timeout, env=env)
+    if output.startswith("usage: mtoe_tb"):
+        return None, f"mtoe_tb has no test {row.name}", []
     passed = code == 0 and re.search(rf"^PASS {re.escape(row.name)} ", output, re.M) is not None
 
     # Capture check, with the warnings the test itself declared
@@ -221,20 +223,23 @@ def main():
         else:
             tb, reason = top_tb()
             if tb is None:
-                passed, measures = False, []
+                passed, measures = None, []
             else:
                 passed, reason, measures = run_top(args, row, tb)
         return passed, reason, measures, time.time() - start
 
     # Units first, because each builds its own testbench
     order = sorted(range(len(rows)), key=lambda i: not rows[i].unit)
-    counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
+    counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0, "ERROR": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.par)) as pool:
         futures = {pool.submit(job, rows[i]): rows[i] for i in order}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             passed, reason, measures, elapsed = future.result()
-            if row.expect == "pass":
+            # A test that cannot run is an error whatever the list expects
+            if passed is None:
+                status = "ERROR"
+            elif row.expect == "pass":
                 status = "PASS" if passed else "FAIL"
             else:
                 status = "XPASS" if passed else "XFAIL"
@@ -246,10 +251,11 @@ def main():
             for line in measures:
                 print(f"       {line}", flush=True)
 
-    unexpected = counts["FAIL"] + counts["XPASS"]
+    unexpected = counts["FAIL"] + counts["XPASS"] + counts["ERROR"]
     print(f"{counts['XFAIL']} expected failures, {counts['XPASS']} unexpected passes, "
-          f"{counts['FAIL']} unexpected failures")
-    print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL'] + counts['XFAIL']} failed")
+          f"{counts['FAIL']} unexpected failures, {counts['ERROR']} not run")
+    print(f"{counts['PASS'] + counts['XPASS']} passed, "
+          f"{counts['FAIL'] + counts['XFAIL'] + counts['ERROR']} failed")
     return 1 if unexpected else 0
 
 
