@@ -49,6 +49,9 @@ Targets not yet met or not measured
   from the last beat of the third duplicate ACK, because the parser and
   the session engine come first (``loss_recovery``). A retransmission after
   a partial ACK took 27 cycles at the ports, and no target is set for it.
+* The CI run time is not measured on an idle machine. On the shared
+  machine ``make coverage`` took 27 min and ``make test`` 25 min, mostly
+  compiling ``mtoe_tb``, against ten minutes for coverage.
 * The fuzz target of 200,000 frames runs outside CI
   (``make -C dv/tb fuzz-long``). CI runs two seeds of 15,000 frames.
 

@@ -547,25 +547,37 @@ of ``dv/coverage/exclusions.txt`` and no others.
      - Counted
    * - Line coverage of ``rtl/``
      - 90 %
-     - 99.0 %
-     - 3,412 of 3,448 lines
+     - 98.9 %
+     - 3,459 of 3,498 lines
    * - Branch coverage of ``rtl/``
      - 90 %
-     - 98.0 %
-     - 1,319 of 1,346 branches
+     - 98.1 %
+     - 1,358 of 1,385 branches
    * - Cover points
      - every point
      - 78 of 99
      - 21 missed
 
 The lowest files are ``mtoe_exc.v`` at 92.9 % of its branches and
-``mtoe_tx_arb.v`` at 94.1 %, and ``mtoe_rx_tcp_decide.v`` has the most
-lines missed (13 of 388). The 21 missed cover points are listed by name
+``mtoe_rx_tcp_decide.v`` at 94.9 %, which also has the most lines missed
+(13 of 388). The 21 missed cover points are listed by name
 in the known issues. They are whole flows that no test drives: the
 passive side of a close (CLOSE-WAIT, LAST-ACK), a simultaneous open or
 close (SYN-RECEIVED, CLOSING), any close from SYN-SENT or FIN-WAIT-1, an
 unknown 4-tuple, an out-of-window RST, a late field still folding at the
 checksum request, and the MAC ready in every cycle.
+
+Run time
+~~~~~~~~
+
+On the shared 8-core machine, with other builds keeping the load near
+25, ``make coverage`` took 27 min from a clean build with ``PAR=2
+JOBS=2`` (21 CPU minutes), of which 25 min was the coverage build of
+``mtoe_tb``, and ``make test`` took 25 min (16 CPU minutes, 13 min of it
+the build of ``mtoe_tb``). Nearly all of that is C++ compilation. The
+ten-minute aim for ``make coverage`` and the half hour for the whole CI
+run have not been timed on an idle machine, and ``.ci/run`` itself has not
+been run.
 
 Measured targets
 ----------------

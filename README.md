@@ -115,6 +115,7 @@ unless the row names another target.
 | Fuzzed input | 200,000 frames, no divergence | 200,000 frames on seed 1, no divergence | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock | 333 MHz on ASAP7 | +335 ps setup slack at the slow corner, before placement (340,601 cells, 45 macros) | `make synth` |
+| Coverage | 90 % of lines and of branches, every cover point | 98.9 % of lines, 98.1 % of branches, 78 of 99 cover points | `make coverage` |
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
