@@ -561,7 +561,8 @@ of ``dv/coverage/exclusions.txt`` and no others.
 The lowest files are ``mtoe_exc.v`` at 92.9 % of its branches and
 ``mtoe_rx_tcp_decide.v`` at 94.9 %, which also has the most lines missed
 (13 of 388). The 21 missed cover points are listed by name
-in the known issues. They are whole flows that no test drives: the
+in the known issues, and ``make coverage`` passes only because they stand
+there. They are whole flows that no test drives: the
 passive side of a close (CLOSE-WAIT, LAST-ACK), a simultaneous open or
 close (SYN-RECEIVED, CLOSING), any close from SYN-SENT or FIN-WAIT-1, an
 unknown 4-tuple, an out-of-window RST, a late field still folding at the
