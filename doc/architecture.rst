@@ -268,10 +268,19 @@ session we compute the window room (send limit minus SND.NXT) once. Each
 type then needs only an 11-bit compare of the room's low bits with its
 length, because subtracting a length below 2048 can only flip bit 31 of
 the room through a borrow that runs over zeros in bits 30:11. The page
-cap and the pool are clamped to four pages, so their checks are 3-bit
-compares. The index of the longest startable type of each session is
-kept beside the table (updated the cycle after a length write) for
-``wnd_blocked``.
+cap and the pool are turned into four flags per session, one per page
+count from one to four, and each type picks its flag with bits 9:8 of its
+entry. The index of the longest startable type of each session is kept
+beside the table (updated the cycle after a length write). ``wnd_blocked``
+is judged one cycle after ``order_ready``, from the registered bit of that
+type, so the 4:1 pick never follows the window compare.
+
+At the checksum request the window is checked again against the send
+limit published in that cycle. The order's end in sequence space and its
+session (one-hot) are held in flops, so the late limit only passes an
+and-or select and one 31-bit compare. A late-field fold never happens in
+the start cycle, so the fold terms take the order's last beat and tkeep
+from flops and not from the start-cycle table read.
 
 Transmit arbitration
 ~~~~~~~~~~~~~~~~~~~~
@@ -335,7 +344,10 @@ neither. B's commit finds nothing younger and resets the prediction to
 
 An in-window segment whose SEQ is not RCV.NXT still has its ACK field
 processed. Its data is not delivered, a duplicate ACK is owed, and it is
-counted under OUT_OF_ORDER.
+counted under OUT_OF_ORDER. The engine keeps no out-of-order data, by
+design, so every loss costs the peer a retransmission of everything after
+the hole. The duplicate ACKs let the peer start that retransmission at
+once instead of waiting for its RTO.
 
 If the engine is reset while a segment is open on the strategy stream
 (data beats sent, status not yet), the strategy could join those bytes to

@@ -195,6 +195,9 @@ def main():
     for name in sorted(user_hits):
         print(f"cover {name:36} {'hit' if user_hits[name] else 'MISSED'} {user_hits[name]}")
     print(f"cover points: {len(user_hits) - len(missed)} of {len(user_hits)} hit")
+    for name in sorted(user_hits):
+        if user_hits[name] and f"``{name}``" in known:
+            print(f"cover {name} is hit but still listed as missed in the known issues")
     for name in missed:
         if f"``{name}``" in known:
             print(f"cover {name} missed, listed in the known issues")

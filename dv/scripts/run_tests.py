@@ -111,6 +111,8 @@ def collect_coverage(args, row, source, output):
     """Moves the run's coverage data into the data folder; a run without it fails."""
     if not args.coverage:
         return True, output
+    if row.expect != "pass":
+        return True, output
     if not os.path.exists(source):
         return False, output + f"\ncoverage: no data written at {source}\n"
     shutil.move(source, coverage_file(args, row))
@@ -200,8 +202,10 @@ def main():
         shutil.rmtree(data, ignore_errors=True)
         os.makedirs(data)
         with open(os.path.join(args.build, "runs.txt"), "w") as handle:
+            # Only a passing run is counted, so a known failure adds no data
             for row in rows:
-                handle.write(coverage_file(args, row) + "\n")
+                if row.expect == "pass":
+                    handle.write(coverage_file(args, row) + "\n")
     args.python = scapy_python()
 
     # The testbench is built once, alongside the unit testbenches
