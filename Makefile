@@ -19,7 +19,8 @@ UNIT_COVER := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -MAKE
 #  DECLFILENAME: the macro models keep the PDK's module names.
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint test coverage elab model synth pnr $(addprefix unit-,$(UNITS))
+.PHONY: all lint test coverage elab model synth pnr $(addprefix unit-,$(UNITS)) \
+        $(addprefix unit-build-,$(UNITS))
 
 all: lint test elab
 
@@ -50,11 +51,13 @@ coverage:
 	  --exclude dv/coverage/exclusions.txt --known doc/known_issues.rst
 
 # Unit testbenches: dv/unit/NAME/tb.sv (module tb) with dv/unit/NAME/files.f
-$(addprefix unit-,$(UNITS)): unit-%:
+$(addprefix unit-build-,$(UNITS)): unit-build-%:
 	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl -DMTOE_USE_MACROS $(UNIT_COVER) \
 	  --top-module tb -Mdir $(BUILD)/unit/$* -o tb -f dv/unit/$*/files.f dv/unit/$*/tb.sv \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || (tail -30 $(BUILD)/unit/$*/build.log; exit 1)
+
+$(addprefix unit-,$(UNITS)): unit-%: unit-build-%
 	cd $(BUILD)/unit/$* && ./tb +verilator+seed+$(SEED) > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  grep -q '^PASS' run.log && [ $$rc -eq 0 ]
 

@@ -78,8 +78,7 @@ Missed cover points
 -------------------
 
 ``make coverage`` reaches 78 of the 99 cover points. The 21 below are
-missed because no test drives their flow, so each needs a new top-level
-test.
+missed because no passing test drives their flow.
 
 * ``c_state_close_wait``, ``c_state_last_ack``,
   ``c_move_established_to_close_wait``, ``c_move_close_wait_to_last_ack``,
@@ -96,8 +95,8 @@ test.
   SYN-SENT.
 * ``c_state_syn_received``, ``c_move_syn_sent_to_syn_received``,
   ``c_move_syn_received_to_established`` and
-  ``c_move_syn_received_to_closed``: no test sends a bare SYN to a session
-  in SYN-SENT (simultaneous open).
+  ``c_move_syn_received_to_closed``: only ``simultaneous_open`` drives a
+  simultaneous open, and it is a known failure, whose run adds no data.
 * ``c_drop_no_session``: no test sends a well-formed frame whose 4-tuple
   is not in the lookup.
 * ``c_drop_rst_invalid``: the fuzz sends RSTs in the window only, never

@@ -641,9 +641,11 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 39 rows of the list (13 unit
-testbenches and 26 top-level runs), with the three whole-file exclusions
-of ``dv/coverage/exclusions.txt`` and no others.
+Measured by ``make coverage`` over the 44 rows of the list expected to
+pass (13 unit testbenches and 31 top-level runs), with the three
+whole-file exclusions of ``dv/coverage/exclusions.txt`` and no others.
+Only a passing run adds data, so the seven tests listed as ``fail`` add
+none.
 
 .. list-table::
    :header-rows: 1
@@ -656,19 +658,18 @@ of ``dv/coverage/exclusions.txt`` and no others.
    * - Line coverage of ``rtl/``
      - 90 %
      - 98.9 %
-     - 3,459 of 3,498 lines
+     - 3,515 of 3,554 lines
    * - Branch coverage of ``rtl/``
      - 90 %
      - 98.1 %
-     - 1,358 of 1,385 branches
+     - 1,365 of 1,391 branches
    * - Cover points
      - every point
      - 78 of 99
      - 21 missed
 
-The lowest files are ``mtoe_exc.v`` at 92.9 % of its branches and
-``mtoe_rx_tcp_decide.v`` at 94.9 %, which also has the most lines missed
-(13 of 388). The 21 missed cover points are listed by name
+The lowest file is ``mtoe_rx_tcp_decide.v`` at 94.9 % of its branches,
+which also has the most lines missed (13 of 388). The 21 missed cover points are listed by name
 in the known issues, and ``make coverage`` passes only because they stand
 there. They are whole flows that no test drives: the
 passive side of a close (CLOSE-WAIT, LAST-ACK), a simultaneous open or
@@ -683,7 +684,9 @@ On the shared 8-core machine, with other builds keeping the load near
 25, ``make coverage`` took 27 min from a clean build with ``PAR=2
 JOBS=2`` (21 CPU minutes), of which 25 min was the coverage build of
 ``mtoe_tb``, and ``make test`` took 25 min (16 CPU minutes, 13 min of it
-the build of ``mtoe_tb``). Nearly all of that is C++ compilation. The
+the build of ``mtoe_tb``). With every testbench already built, the
+simulations and the report of ``make coverage`` took 2 min with
+``PAR=3``. Nearly all of the time is C++ compilation. The
 ten-minute aim for ``make coverage`` and the half hour for the whole CI
 run have not been timed on an idle machine, and ``.ci/run`` itself has not
 been run.

@@ -123,16 +123,24 @@ def run_unit(args, row):
     name = row.name[len(UNIT_PREFIX):]
     if not os.path.isdir(os.path.join(REPO, "dv", "unit", name)):
         return None, f"no testbench dv/unit/{name}"
-    command = ["make", "--no-print-directory", "-C", REPO, f"unit-{name}", f"BUILD={args.build}",
-               f"JOBS={args.jobs}", f"SEED={row.seed}"]
+
+    # The build has no time limit, only the simulation
+    command = ["make", "--no-print-directory", "-C", REPO, f"unit-build-{name}", f"BUILD={args.build}",
+               f"JOBS={args.jobs}"]
     if args.coverage:
         command.append("COVERAGE=1")
     log_path = os.path.join(args.build, f"unit-{name}_{row.seed}.out")
-    source = os.path.join(args.build, "unit", name, "coverage.dat")
+    code, output = run_command(command, log_path, 0)
+    if code != 0:
+        return None, f"build failed, see {log_path}"
+
+    folder = os.path.join(args.build, "unit", name)
+    source = os.path.join(folder, "coverage.dat")
     if os.path.exists(source):
         os.remove(source)
-    code, output = run_command(command, log_path, args.timeout)
-    passed = code == 0
+    code, output = run_command([os.path.join(folder, "tb"), f"+verilator+seed+{row.seed}"],
+                               os.path.join(folder, f"run_{row.seed}.log"), args.timeout, cwd=folder)
+    passed = code == 0 and re.search(r"^PASS", output, re.M) is not None
     if passed:
         passed, output = collect_coverage(args, row, source, output)
     return passed, "" if passed else first_error(output, code)
