@@ -19,7 +19,7 @@ UNIT_COVER := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -MAKE
 #  DECLFILENAME: the macro models keep the PDK's module names.
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint test coverage elab model synth pnr $(addprefix unit-,$(UNITS)) \
+.PHONY: all lint test coverage elab model reset-x synth pnr $(addprefix unit-,$(UNITS)) \
         $(addprefix unit-build-,$(UNITS))
 
 all: lint test elab
@@ -60,6 +60,14 @@ $(addprefix unit-build-,$(UNITS)): unit-build-%:
 $(addprefix unit-,$(UNITS)): unit-%: unit-build-%
 	cd $(BUILD)/unit/$* && ./tb +verilator+seed+$(SEED) > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  grep -q '^PASS' run.log && [ $$rc -eq 0 ]
+
+# Every control output known after reset from X, on the RTL in Icarus
+reset-x:
+	@mkdir -p $(BUILD)/reset_x
+	iverilog -g2005 -Irtl -DMTOE_USE_MACROS -s reset_x_tb -o $(BUILD)/reset_x/reset_x.vvp \
+	  dv/gate/reset_x_tb.v $$(cat $(RTL_F)) $$(cat $(MACRO_F))
+	vvp -n $(BUILD)/reset_x/reset_x.vvp | tee $(BUILD)/reset_x/run.log | tail -n 3
+	grep -q '^PASS' $(BUILD)/reset_x/run.log
 
 model:
 	model/run.sh

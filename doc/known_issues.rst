@@ -12,19 +12,6 @@ Failing tests
 Every unit testbench passes. These top-level tests fail against the
 current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
 
-* ``simultaneous_open``: a SYN-ACK from the peer in SYN-RECEIVED
-  (SEQ = IRS, ACK = ISS + 1) is not taken, so the engine stays in
-  SYN-RECEIVED and keeps sending its SYN-ACK. The ACK path passes.
-* ``time_wait_fin``: the FIN sent again in TIME-WAIT is acknowledged, but
-  the 2 MSL timer is not restarted, so the session closes one interval
-  after entering TIME-WAIT.
-* ``old_ack``: an ACK below SND.UNA - MAX.SND.WND is dropped without the
-  ACK that RFC 5961 section 5.2 asks for.
-* ``fin_edge``: a FIN one byte past the receive window is taken when the
-  segment's data ends exactly on the window edge.
-* ``fin_wait_2_data``: data received in FIN-WAIT-2 does not restart the
-  FIN-WAIT-2 timeout, so a half-closed peer that keeps sending for longer
-  than ``TIME_WAIT`` is closed without a RST.
 * ``return_cut``: after an ABORT while the session's RTO retransmission
   is on the wire, an order start on another session two cycles later
   did not cut that retransmission and waited 264 cycles for it (round 1).
@@ -34,27 +21,33 @@ current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
   expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
   one is written.
 
+The reset check of ``make gate`` has not been rerun on a netlist since
+``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
+handshake. The same check on the RTL in Icarus (``make reset-x``) passes,
+and failed before the change. ``e2e_basic`` on the netlist in the
+Verilator harness has not run.
+
 Targets not yet met or not measured
 -----------------------------------
 
-* 333 MHz is estimated only before placement. ``make synth`` times the
-  full-size netlist with OpenSTA at the slow corner, with no wire load and
-  an ideal clock, and reports +335 ps of setup slack. That figure is
-  optimistic, and no layout has been run.
-* The design is far larger than planned: 340,601 cells (about 46,000
-  flops) and 45 macros at full size (``make synth``), against an estimate of about 100,000
-  cells and 40 macros. The reduced configuration of 8 sessions and 256
-  pages is still about 162,000 cells, more than the layout flow routes on
-  this machine, so ``make pnr`` has only been run through floorplan.
+* Layout has been run on ``mtoe_rx_parse`` alone at full size, which
+  passes at both corners (README). ``mtoe_rx_lookup`` at full size was
+  still routing, and the other units have not been taken through layout.
+  Until they have, 333 MHz is only estimated for them by ``make synth``,
+  before placement.
+* The design is far larger than planned: 271,887 cells (33,851 flops)
+  and 51 macros at full size (``make synth``), against an estimate of
+  about 100,000 cells and 40 macros.
 * The start cycle still carries a long path from ``s_start_session``
   through the length-table select and the payload-length compare into the
   late-field fold terms of ``mtoe_tx_spec_stage``. A quick Yosys count in
   generic gates gives 41 levels, down from 49. A fold can never fire in a
   start cycle, so the path is false, but it has not been cut in the RTL or
   declared in the SDC, and it has not been timed on ASAP7.
-* Before the clock tree, input ports that feed a flop directly show about
-  -17 ps of hold slack, because the minimum input delay is zero. The
-  layout flow's hold repair is expected to fix this, but it has not run.
+* Before the clock tree, input ports that feed a flop directly show
+  negative hold slack, because the minimum input delay is zero. In the
+  routed ``mtoe_rx_parse`` the flow's hold repair fixed this at both
+  corners. The other units have not been routed yet.
 * Yosys's FSM extraction is switched off in the flow, because it does not
   finish on the session select in ``mtoe_rx_deliver``.
 
@@ -113,8 +106,6 @@ Features not yet built
 * CI has lint, test, elab and coverage. The formal and mutants targets
   are not written, so there is no SymbiYosys proof (the single-ownership
   proof of the buffer among them) and no mutant table.
-* The gate-level check of the synthesized netlist (one top-level test,
-  and Icarus from unknown values) is not written.
 
 Weaknesses
 ----------

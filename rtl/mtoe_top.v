@@ -191,6 +191,13 @@ module mtoe_top #(
   wire                               est_ts_ok;
   wire                               est_ws_ok;
 
+  // SYN received in SYN-SENT, and the SYN slot rebuilt for the SYN-ACK
+  wire                               synrcv_valid;
+  wire [              SESSION_W-1:0] synrcv_session;
+  wire                               synrcv_ts_ok;
+  wire                               synrcv_ws_ok;
+  wire [               SESSIONS-1:0] synack_ready;
+
   // Parsed receive beats and header events
   wire                               pb_valid;
   wire [           `MTOE_DATA_W-1:0] pb_data;
@@ -247,7 +254,9 @@ module mtoe_top #(
   wire [ SESSIONS*`MTOE_STATE_W-1:0] tcp_state;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim;
-  wire [    SESSIONS*`MTOE_TS_W-1:0] tcp_ts_recent;
+  wire                               ts_rd_valid;
+  wire [              SESSION_W-1:0] ts_rd_session;
+  wire [             `MTOE_TS_W-1:0] ts_rd_data;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una;
   wire [   SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim;
 
@@ -541,6 +550,11 @@ module mtoe_top #(
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
+      .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
       .spec_busy_session(spec_busy_session),
@@ -750,13 +764,19 @@ module mtoe_top #(
       .tcp_state        (tcp_state),
       .tcp_rcv_nxt      (tcp_rcv_nxt),
       .tcp_rcv_lim      (tcp_rcv_lim),
-      .tcp_ts_recent    (tcp_ts_recent),
+      .ts_rd_valid      (ts_rd_valid),
+      .ts_rd_session    (ts_rd_session),
+      .ts_rd_data       (ts_rd_data),
       .tcp_snd_una      (tcp_snd_una),
       .tcp_snd_lim      (tcp_snd_lim),
       .est_valid        (est_valid),
       .est_session      (est_session),
       .est_ts_ok        (est_ts_ok),
       .est_ws_ok        (est_ws_ok),
+      .synrcv_valid     (synrcv_valid),
+      .synrcv_session   (synrcv_session),
+      .synrcv_ts_ok     (synrcv_ts_ok),
+      .synrcv_ws_ok     (synrcv_ws_ok),
       .ctl_valid        (ctl_valid),
       .ctl_session      (ctl_session),
       .ctl_kind         (ctl_kind),
@@ -982,6 +1002,7 @@ module mtoe_top #(
       .rtx_kind      (rtx_kind),
       .rtx_una       (rtx_una),
       .tmpl_ready    (tmpl_ready),
+      .synack_ready  (synack_ready),
       .tcp_state     (tcp_state),
       .tcp_snd_una   (tcp_snd_una),
       .rr_req_valid  (rr_req_valid),
@@ -1084,7 +1105,9 @@ module mtoe_top #(
       .tr_syn_ts      (tr_syn_ts),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
-      .tcp_ts_recent  (tcp_ts_recent),
+      .ts_rd_valid    (ts_rd_valid),
+      .ts_rd_session  (ts_rd_session),
+      .ts_rd_data     (ts_rd_data),
       .tcp_snd_una    (tcp_snd_una),
       .ts_now         (ts_now),
       .frame_snd_nxt  (frame_snd_nxt)

@@ -35,6 +35,7 @@ module mtoe_tx_arb #(
 
     // Published state
     input wire [              SESSIONS-1:0] tmpl_ready,
+    input wire [              SESSIONS-1:0] synack_ready,
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
 
@@ -121,6 +122,7 @@ module mtoe_tx_arb #(
   reg [SESSIONS-1:0] chal_reg;
   reg [SESSIONS-1:0] rst_reg;
   reg [SESSIONS-1:0] syn_reg;
+  reg [SESSIONS-1:0] synack_reg;
   reg [SESSIONS-1:0] fin_reg;
   reg [SESSIONS-1:0] probe_reg;
   reg [SESSIONS-1:0] keep_reg;
@@ -136,14 +138,20 @@ module mtoe_tx_arb #(
 
   // Eligible sessions
   wire [SESSIONS-1:0] elig;
+  wire [SESSIONS-1:0] in_syn_sent;
+  wire [SESSIONS-1:0] in_syn_rcvd;
   genvar g;
   generate
     for (g = 0; g < SESSIONS; g = g + 1) begin : g_elig
       wire syn_sent = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_SENT);
+      wire syn_rcvd = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_RECEIVED);
+      assign in_syn_sent[g] = syn_sent;
+      assign in_syn_rcvd[g] = syn_rcvd;
       wire others = fin_reg[g] || chal_reg[g] || (dup_reg[g*DUP_W+:DUP_W] != {DUP_W{1'b0}}) ||
           ack_reg[g] || probe_reg[g] || keep_reg[g];
-      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent)) || syn_reg[g] ||
-          (tmpl_ready[g] && others);
+      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent || syn_rcvd)) ||
+          (syn_reg[g] && syn_sent) ||
+          (synack_reg[g] && syn_rcvd && synack_ready[g]) || (tmpl_ready[g] && others);
     end
   endgenerate
 
@@ -215,15 +223,21 @@ module mtoe_tx_arb #(
   wire [SESSION_W-1:0] cs = cand_session_reg;
   wire c_ready = tmpl_ready[cs];
   wire [`MTOE_STATE_W-1:0] c_state = tcp_state[cs*`MTOE_STATE_W+:`MTOE_STATE_W];
-  wire c_rst_ok = rst_reg[cs] && (c_ready || c_state == `MTOE_ST_SYN_SENT);
+  // Before the control slot is built a RST goes out from the SYN slot
+  wire c_rst_ok = rst_reg[cs] && (c_ready || (c_state == `MTOE_ST_SYN_SENT) ||
+      (c_state == `MTOE_ST_SYN_RECEIVED));
   wire c_dup = (dup_reg[cs*DUP_W+:DUP_W] != {DUP_W{1'b0}});
+  wire c_syn_ok = syn_reg[cs] && (c_state == `MTOE_ST_SYN_SENT);
+  wire c_synack_ok = synack_reg[cs] && synack_ready[cs] && (c_state == `MTOE_ST_SYN_RECEIVED);
   reg [`MTOE_CTL_W-1:0] c_kind;
 
   always @* begin
     if (c_rst_ok) begin
       c_kind = `MTOE_CTL_RST;
-    end else if (syn_reg[cs]) begin
+    end else if (c_syn_ok) begin
       c_kind = `MTOE_CTL_SYN;
+    end else if (c_synack_ok) begin
+      c_kind = `MTOE_CTL_SYNACK;
     end else if (!c_ready) begin
       c_kind = `MTOE_CTL_NONE;
     end else if (fin_reg[cs]) begin
@@ -258,7 +272,12 @@ module mtoe_tx_arb #(
       end
       `MTOE_CTL_SYN: begin
         c_stx   = `MTOE_STX_SYN;
-        c_flags = (c_state == `MTOE_ST_SYN_RECEIVED) ? FLAG_SYN | FLAG_ACK : FLAG_SYN;
+        c_flags = FLAG_SYN;
+        c_slot  = `MTOE_SLOT_SYN;
+      end
+      `MTOE_CTL_SYNACK: begin
+        c_stx   = `MTOE_STX_SYN;
+        c_flags = FLAG_SYN | FLAG_ACK;
         c_slot  = `MTOE_SLOT_SYN;
       end
       `MTOE_CTL_FIN: begin
@@ -413,18 +432,21 @@ module mtoe_tx_arb #(
       chal_reg         <= {SESSIONS{1'b0}};
       rst_reg          <= {SESSIONS{1'b0}};
       syn_reg          <= {SESSIONS{1'b0}};
+      synack_reg       <= {SESSIONS{1'b0}};
       fin_reg          <= {SESSIONS{1'b0}};
       probe_reg        <= {SESSIONS{1'b0}};
       keep_reg         <= {SESSIONS{1'b0}};
       ctl_cut_once_reg <= {SESSIONS{1'b0}};
     end else begin
-      ack_reg   <= ack_next;
-      chal_reg  <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE);
-      rst_reg   <= flag_next(rst_reg, `MTOE_CTL_RST);
-      syn_reg   <= flag_next(syn_reg, `MTOE_CTL_SYN);
-      fin_reg   <= flag_next(fin_reg, `MTOE_CTL_FIN);
+      ack_reg <= ack_next;
+      chal_reg <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE);
+      rst_reg <= flag_next(rst_reg, `MTOE_CTL_RST);
+      // A handshake request left over from an earlier state is dropped
+      syn_reg <= flag_next(syn_reg, `MTOE_CTL_SYN) & in_syn_sent;
+      synack_reg <= flag_next(synack_reg, `MTOE_CTL_SYNACK) & in_syn_rcvd;
+      fin_reg <= flag_next(fin_reg, `MTOE_CTL_FIN);
       probe_reg <= flag_next(probe_reg, `MTOE_CTL_PROBE);
-      keep_reg  <= flag_next(keep_reg, `MTOE_CTL_KEEPALIVE);
+      keep_reg <= flag_next(keep_reg, `MTOE_CTL_KEEPALIVE);
       if (end_ctl) begin
         ctl_cut_once_reg[fs_end_session] <= end_counts_cut;
       end

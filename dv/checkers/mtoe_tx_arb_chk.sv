@@ -45,7 +45,7 @@ module mtoe_tx_arb_chk #(
 
   // Request interface
   a_ctl_kind :
-  assert property (ctl_valid |-> ctl_kind != `MTOE_CTL_NONE && ctl_kind <= `MTOE_CTL_KEEPALIVE);
+  assert property (ctl_valid |-> ctl_kind != `MTOE_CTL_NONE && ctl_kind <= `MTOE_CTL_SYNACK);
 
   a_rtx_kind :
   assert property (rtx_valid |-> rtx_kind <= `MTOE_RTX_PREFETCH);
