@@ -58,8 +58,9 @@ Targets not yet met or not measured
   the session engine come first (``loss_recovery``). A retransmission after
   a partial ACK took 27 cycles at the ports, and no target is set for it.
 * The CI run time is not measured on an idle machine. On the shared
-  machine ``make coverage`` took 27 min and ``make test`` 25 min, mostly
-  compiling ``mtoe_tb``, against ten minutes for coverage.
+  machine ``make coverage`` took 13.6 to 27 min and ``make test`` 11.3
+  to 25 min, mostly compiling ``mtoe_tb``, against ten minutes for
+  coverage.
 * The fuzz target of 200,000 frames is not met. ``make -C dv/tb
   fuzz-long`` (every fuzz seed of the list, outside CI) stops on both
   seeds: the engine sends a pure ACK with ACK 0 on a session that a peer
@@ -70,26 +71,22 @@ Targets not yet met or not measured
 Missed cover points
 -------------------
 
-``make coverage`` reaches 78 of the 99 cover points. The 21 below are
+``make coverage`` reaches 83 of the 99 cover points. The 16 below are
 missed because no passing test drives their flow.
 
-* ``c_state_close_wait``, ``c_state_last_ack``,
-  ``c_move_established_to_close_wait``, ``c_move_close_wait_to_last_ack``,
-  ``c_move_close_wait_to_closed`` and ``c_move_last_ack_to_closed``: the
-  peer never closes first. Every test closes from the engine's side.
+* ``c_state_last_ack``, ``c_move_close_wait_to_last_ack``,
+  ``c_move_close_wait_to_closed`` and ``c_move_last_ack_to_closed``: a
+  session reaches CLOSE-WAIT, but no test then closes it, by CLOSE, ABORT
+  or a peer RST.
 * ``c_state_closing``, ``c_move_fin_wait_1_to_closing``,
   ``c_move_closing_to_time_wait`` and ``c_move_closing_to_closed``: no
   simultaneous close, in which the peer's FIN arrives before the ACK of
   ours.
 * ``c_move_fin_wait_1_to_time_wait``: the peer never acknowledges our FIN
   and sends its own in one segment.
-* ``c_move_fin_wait_1_to_closed`` and ``c_move_syn_sent_to_closed``: no
-  RST, ABORT or retry limit while the session is in FIN-WAIT-1 or
-  SYN-SENT.
-* ``c_state_syn_received``, ``c_move_syn_sent_to_syn_received``,
-  ``c_move_syn_received_to_established`` and
-  ``c_move_syn_received_to_closed``: only ``simultaneous_open`` drives a
-  simultaneous open, and it is a known failure, whose run adds no data.
+* ``c_move_fin_wait_1_to_closed``, ``c_move_syn_sent_to_closed`` and
+  ``c_move_syn_received_to_closed``: no RST, ABORT or retry limit while
+  the session is in FIN-WAIT-1, SYN-SENT or SYN-RECEIVED.
 * ``c_drop_no_session``: no test sends a well-formed frame whose 4-tuple
   is not in the lookup.
 * ``c_drop_rst_invalid``: the fuzz sends RSTs in the window only, never

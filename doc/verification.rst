@@ -641,10 +641,10 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 44 rows of the list expected to
-pass (13 unit testbenches and 31 top-level runs), with the three
+Measured by ``make coverage`` over the 49 rows of the list expected to
+pass (13 unit testbenches and 36 top-level runs), with the three
 whole-file exclusions of ``dv/coverage/exclusions.txt`` and no others.
-Only a passing run adds data, so the seven tests listed as ``fail`` add
+Only a passing run adds data, so the two tests listed as ``fail`` add
 none.
 
 .. list-table::
@@ -657,25 +657,27 @@ none.
      - Counted
    * - Line coverage of ``rtl/``
      - 90 %
-     - 98.9 %
-     - 3,515 of 3,554 lines
+     - 99.1 %
+     - 3,618 of 3,651 lines
    * - Branch coverage of ``rtl/``
      - 90 %
-     - 98.1 %
-     - 1,365 of 1,391 branches
+     - 98.2 %
+     - 1,430 of 1,456 branches
    * - Cover points
      - every point
-     - 78 of 99
-     - 21 missed
+     - 83 of 99
+     - 16 missed
 
-The lowest file is ``mtoe_rx_tcp_decide.v`` at 94.9 % of its branches,
-which also has the most lines missed (13 of 388). The 21 missed cover points are listed by name
+The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v``,
+``mtoe_tx_arb.v`` and ``mtoe_tx_spec.v``, each at 96.2 % of its branches,
+and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 16
+missed cover points are listed by name
 in the known issues, and ``make coverage`` passes only because they stand
-there. They are whole flows that no test drives: the
-passive side of a close (CLOSE-WAIT, LAST-ACK), a simultaneous open or
-close (SYN-RECEIVED, CLOSING), any close from SYN-SENT or FIN-WAIT-1, an
-unknown 4-tuple, an out-of-window RST, a late field still folding at the
-checksum request, and the MAC ready in every cycle.
+there. They are whole flows that no passing test drives:
+leaving CLOSE-WAIT, a simultaneous close (CLOSING), any close from
+SYN-SENT, SYN-RECEIVED or FIN-WAIT-1, an unknown 4-tuple, an
+out-of-window RST, a late field still folding at the checksum request,
+and the MAC ready in every cycle.
 
 Run time
 ~~~~~~~~
@@ -684,9 +686,11 @@ On the shared 8-core machine, with other builds keeping the load near
 25, ``make coverage`` took 27 min from a clean build with ``PAR=2
 JOBS=2`` (21 CPU minutes), of which 25 min was the coverage build of
 ``mtoe_tb``, and ``make test`` took 25 min (16 CPU minutes, 13 min of it
-the build of ``mtoe_tb``). With every testbench already built, the
-simulations and the report of ``make coverage`` took 2 min with
-``PAR=3``. Nearly all of the time is C++ compilation. The
+the build of ``mtoe_tb``). In the last run, with both targets side by side
+after RTL changes, ``make coverage`` took 13.6 min (``PAR=3``, 11.4 min of
+it the coverage build of ``mtoe_tb``) and ``make test`` 11.3 min. With
+every testbench already built, the simulations and the report of ``make
+coverage`` took 2 min with ``PAR=3``. Nearly all of the time is C++ compilation. The
 ten-minute aim for ``make coverage`` and the half hour for the whole CI
 run have not been timed on an idle machine, and ``.ci/run`` itself has not
 been run.
@@ -827,7 +831,7 @@ The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
 fuzz seed of the list. ``make coverage`` meets both line and branch
-targets and misses 21 of the 99 cover points (see Coverage results above).
+targets and misses 16 of the 99 cover points (see Coverage results above).
 
 These are not yet checked at the top level: a carry into the high half of
 a 64-bit counter, a SESSION refusal (the register cannot hold a session

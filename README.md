@@ -130,7 +130,7 @@ unless the row names another target.
 | Clock, before placement | 333 MHz on ASAP7 | +812 ps setup slack at WC, +1,497 ps at BC (271,887 cells, 51 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | `mtoe_rx_parse` at full size: +901 ps setup and +58 ps hold at WC, +1,369 ps setup and +13 ps hold at BC, 0 DRC, 0 unrouted nets. Other units not yet routed | `make pnr UNIT=rx_parse` |
 | Control outputs after reset from X | all known | `m_strat_tlast` and `m_strat_tuser` unknown until the first strategy beat (`doc/known_issues.rst`) | `make gate` |
-| Coverage | 90 % of lines and of branches, every cover point | 98.9 % of lines, 98.1 % of branches, 78 of 99 cover points | `make coverage` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.1 % of lines, 98.2 % of branches, 83 of 99 cover points | `make coverage` |
 
 Synthesis by unit at full size (`make synth`), before placement:
 
