@@ -12,10 +12,6 @@ Failing tests
 Every unit testbench passes. These top-level tests fail against the
 current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
 
-* ``return_cut``: after an ABORT while the session's RTO retransmission
-  is on the wire, an order start on another session two cycles later
-  did not cut that retransmission and waited 264 cycles for it (round 1).
-  The rounds with no delay and four cycles of delay cut it.
 * ``keepalive_abort``: keepalives into a silent peer go on without end.
   The specification gives no limit for unanswered keepalives, so the test
   expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
@@ -61,12 +57,15 @@ Targets not yet met or not measured
   machine ``make coverage`` took 13.6 to 27 min and ``make test`` 11.3
   to 25 min, mostly compiling ``mtoe_tb``, against ten minutes for
   coverage.
-* The fuzz target of 200,000 frames is not met. ``make -C dv/tb
-  fuzz-long`` (every fuzz seed of the list, outside CI) stops on both
-  seeds: the engine sends a pure ACK with ACK 0 on a session that a peer
-  RST has just closed (seed 1 at frame 30,161 after an exact RST, seed 2
-  at frame 66,102 after an in-window RST). CI runs two seeds of 15,000
-  frames, which pass.
+* The fuzz target of 200,000 frames is met on seed 1 only. ``make -C
+  dv/tb fuzz-long`` (every fuzz seed of the list, outside CI) stops on
+  seed 2 at frames 102,080 to 102,082. An exact peer RST for session 2
+  starts to enter four cycles after an order of that session starts. The
+  model ends the order STATE, but the engine sends the frame good and
+  reports SENT. The specification does not give the delay from a RST's
+  last beat to the state that the check at beat 5 sees, so it is not yet
+  settled which side is wrong. CI runs two seeds of 15,000 frames, which
+  pass.
 
 Missed cover points
 -------------------
