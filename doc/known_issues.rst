@@ -3,9 +3,8 @@ Known issues
 
 Each entry is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness that a test or a reading of the design found,
-with its reason. A failing test stays in its list (``dv/tests/tests.txt``
-with the expected status ``fail``, or ``dv/tests/known_failures.txt`` for
-a unit testbench), so CI reports it without failing.
+with its reason. A failing test stays in ``dv/tests/tests.txt`` with the
+expected status ``fail``, so CI reports it without failing.
 
 Failing tests
 -------------
@@ -48,6 +47,10 @@ Targets not yet met or not measured
   from the last beat of the third duplicate ACK, because the parser and
   the session engine come first (``loss_recovery``). A retransmission after
   a partial ACK took 27 cycles at the ports, and no target is set for it.
+* The CI run time is not measured on an idle machine. On the shared
+  machine ``make coverage`` took 13.6 to 27 min and ``make test`` 11.3
+  to 25 min, mostly compiling ``mtoe_tb``, against ten minutes for
+  coverage.
 * The fuzz target of 200,000 frames is met on seed 1 only. ``make -C
   dv/tb fuzz-long`` (every fuzz seed of the list, outside CI) stops on
   seed 2 at frames 102,080 to 102,082. An exact peer RST for session 2
@@ -92,12 +95,38 @@ Formal proofs not complete
   once per launched frame and ends the frame after it, which is the rule
   of the interface specification but is not proved of ``mtoe_tx_frame``.
 
+Missed cover points
+-------------------
+
+``make coverage`` reaches 83 of the 99 cover points. The 16 below are
+missed because no passing test drives their flow.
+
+* ``c_state_last_ack``, ``c_move_close_wait_to_last_ack``,
+  ``c_move_close_wait_to_closed`` and ``c_move_last_ack_to_closed``: a
+  session reaches CLOSE-WAIT, but no test then closes it, by CLOSE, ABORT
+  or a peer RST.
+* ``c_state_closing``, ``c_move_fin_wait_1_to_closing``,
+  ``c_move_closing_to_time_wait`` and ``c_move_closing_to_closed``: no
+  simultaneous close, in which the peer's FIN arrives before the ACK of
+  ours.
+* ``c_move_fin_wait_1_to_time_wait``: the peer never acknowledges our FIN
+  and sends its own in one segment.
+* ``c_move_fin_wait_1_to_closed``, ``c_move_syn_sent_to_closed`` and
+  ``c_move_syn_received_to_closed``: no RST, ABORT or retry limit while
+  the session is in FIN-WAIT-1, SYN-SENT or SYN-RECEIVED.
+* ``c_drop_no_session``: no test sends a well-formed frame whose 4-tuple
+  is not in the lookup.
+* ``c_drop_rst_invalid``: the fuzz sends RSTs in the window only, never
+  outside it.
+* ``c_deadline_fold_busy``: no order has a late field still being folded
+  at its checksum request (a field taken in the cycle before the MAC
+  takes beat 5).
+* ``c_phase_t7``: no test runs the MAC model with ``pacing`` 0, so the
+  deadline at t+7 with the MAC ready in every cycle is not reached.
+
 Features not yet built
 ----------------------
 
-* CI has lint, test, elab and formal. The coverage and mutants targets
-  are not written, so there is no coverage figure and no mutant table. No
-  cover points are collected.
 
 Weaknesses
 ----------

@@ -36,18 +36,18 @@ fakeram and fakeregfile macros.
 The test command, also run by `.ci/run`:
 
 ```
-make lint test elab
+make lint test elab coverage
 ```
 
 `lint` runs Verilator `-Wall` and slang on the behavioural and the
-macro-mapped build. `test` builds and runs every unit testbench in
-`dv/unit/` and the top-level tests listed in `dv/tests/tests.txt`
-(Verilator harness in `dv/tb/` with its C++ reference model, and tshark
-checking both directions' pcap files). `elab` reads the whole design into
-Yosys and fails on any latch, loop, undriven or multiply driven net.
-`.ci/run` then runs `make formal`, the SymbiYosys proofs in `dv/formal/`
-at 2 sessions, which prints one line per proof and takes about five
-minutes (`doc/verification.rst`).
+macro-mapped build. `test` runs every row of `dv/tests/tests.txt`, the
+unit testbenches in `dv/unit/` and the top-level tests (Verilator harness
+in `dv/tb/` with its C++ reference model, and tshark checking both
+directions' pcap files), `PAR` at a time. `elab` reads the whole design
+into Yosys and fails on any latch, loop, undriven or multiply driven net.
+`coverage` runs the same list built with line coverage and the cover
+points, and fails below 90 % of the RTL's lines or branches or on a missed
+cover point, unless the miss stands in `doc/known_issues.rst`.
 
 Outside CI: `make model` runs the two Murphi models with rumur, and
 `make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test. The layout
@@ -130,6 +130,7 @@ unless the row names another target.
 | Clock, before placement | 333 MHz on ASAP7 | +812 ps setup slack at WC, +1,497 ps at BC (271,887 cells, 51 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | `mtoe_rx_parse` at full size: +901 ps setup and +58 ps hold at WC, +1,369 ps setup and +13 ps hold at BC, 0 DRC, 0 unrouted nets. Other units not yet routed | `make pnr UNIT=rx_parse` |
 | Control outputs after reset from X | all known | `m_strat_tlast` and `m_strat_tuser` unknown until the first strategy beat (`doc/known_issues.rst`) | `make gate` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.1 % of lines, 98.2 % of branches, 83 of 99 cover points | `make coverage` |
 
 Synthesis by unit at full size (`make synth`), before placement:
 
