@@ -5,7 +5,12 @@ The architecture was reviewed before any RTL by reviewers who had only the
 requirements and the plan. Each row below is a failing case they showed,
 worked through step by step, with the fix now in the design and what
 covers it. Rows DR-14 to DR-19 are cases closed by rules settled after
-the review, and DR-20 and DR-21 were found by the protocol models.
+the review, and DR-20 and DR-21 were found by the protocol models. Rows
+DR-22 to DR-29 come from the same kind of review of the change that moved
+per-session tables into regfiles and spare RAM words, made readiness per
+message type and pipelined the payload sum. It worked from the changed
+documents alone, so where the RTL turned out not to have a fault the row
+says so and keeps the test that would catch it.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
 they name a unit testbench under ``dv/unit``. Model runs are the names
@@ -230,3 +235,54 @@ fail, and does.
        with a keepalive probe, which a closed peer answers with RST.
      - ``timers_misc``, ``dv/unit/rx_tcp``, model run
        ``protocol_fin_wait_2``
+   * - DR-22
+     - Two segments of one session are covered by one ACK. The second
+       splice's pre-read of the list-head regfile lands in the first
+       splice's write cycle, reads the old head and splices it again, so
+       the free list loops. An ABORT or a partial-ACK lookup at that cycle
+       would start from the freed head.
+     - low
+     - No fault in the RTL. The sequencer reads the head regfile only in
+       an idle cycle, and every splice write is followed by an idle cycle,
+       so each read sees the newest head. The rule and the lookup's port
+       priority are now stated, and ``a_srec_fresh`` checks that the word
+       used is fresh.
+     - ``dv/unit/rtx_buf`` (``multi_splice_sweep``, fails with the write
+       delayed one cycle), ``dr7_close_commit``, ``dr20_close_pinned``
+   * - DR-25
+     - Three duplicate ACKs back to back, or an order started as an ACK of
+       the same session ends, read the IP ID regfile in the write-back
+       cycle and stamp a repeated IP ID.
+     - medium
+     - No fault in the RTL. The write-back is enabled in the cycle the last
+       beat or the commit is taken, and the next launch of the session is
+       at least one cycle later. The timing rule is now stated.
+     - ``dv/unit/tx_ctrl`` back-to-back duplicate ACKs and order behind an
+       ACK, ``a_read_after_write``
+   * - DR-26
+     - A RST launched before OPEN's broadcast completes after it and writes
+       back the old connection's IP ID and FIN-sent bit, so the new SYN
+       stamps the wrong IP ID and the later FIN the wrong sequence number.
+     - medium
+     - Write-backs and SND.NXT steps of frames launched before the OPEN
+       broadcast are dropped, and the fresh flag is cleared only by a frame
+       launched while fresh.
+     - ``dv/unit/tx_ctrl`` reopen under a RST (failed before the fix)
+   * - DR-27
+     - A SYN retransmission granted in SYN-SENT is still reading the SYN
+       slot when a peer's SYN starts the SYN-ACK rebuild of that slot.
+     - medium
+     - ``frame_busy`` from the frame engine holds a SYN-slot build while a
+       frame of the session is granted or in flight, and the flags of a
+       frame are those at its grant. The arbiter already holds every
+       control-slot frame while ``tmpl_ready`` is low.
+     - ``dv/unit/conn_mgr`` rebuild under a frame (failed before the fix),
+       ``a_syn_build_idle``, ``simultaneous_open``
+   * - DR-29
+     - The changed documents disagreed with each other: the parameter
+       queue text ran into the frame bus text, two places still spoke of
+       order templates, the memory table lacked the exception queue, and
+       no cycle was given for the VLAN flag.
+     - low
+     - Texts corrected.
+     - Reading check
