@@ -3,20 +3,13 @@ Known issues
 
 Each entry is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness that a test or a reading of the design found,
-with its reason. A failing test stays in its list (``dv/tests/tests.txt``
-with the expected status ``fail``, or ``dv/tests/known_failures.txt`` for
-a unit testbench), so CI reports it without failing.
+with its reason. A failing test stays in ``dv/tests/tests.txt`` with the
+expected status ``fail``, so CI reports it without failing.
 
 Failing tests
 -------------
 
-Every unit testbench passes. These top-level tests fail against the
-current RTL and are listed as ``fail`` in ``dv/tests/tests.txt``:
-
-* ``keepalive_abort``: keepalives into a silent peer go on without end.
-  The specification gives no limit for unanswered keepalives, so the test
-  expects the RETRY rule of the RTO (RST and one RETRY_LIMIT record) until
-  one is written.
+Every unit testbench and every top-level test passes.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
@@ -54,6 +47,10 @@ Targets not yet met or not measured
   from the last beat of the third duplicate ACK, because the parser and
   the session engine come first (``loss_recovery``). A retransmission after
   a partial ACK took 27 cycles at the ports, and no target is set for it.
+* The CI run time is not measured on an idle machine. On the shared
+  machine ``make coverage`` took 13.6 to 27 min and ``make test`` 11.3
+  to 25 min, mostly compiling ``mtoe_tb``, against ten minutes for
+  coverage.
 * The fuzz target of 200,000 frames is met on seed 1 only. ``make -C
   dv/tb fuzz-long`` (every fuzz seed of the list, outside CI) stops on
   seed 2 at frames 102,080 to 102,082. An exact peer RST for session 2
@@ -64,17 +61,83 @@ Targets not yet met or not measured
   settled which side is wrong. CI runs two seeds of 15,000 frames, which
   pass.
 
+Formal proofs not complete
+--------------------------
+
+* ``rtx_buf_pages`` is bounded at depth 23. abc pdr ran for six minutes
+  on the page count alone without converging, because the invariant
+  depends on the lists held in the link and record RAMs (the page count in
+  a head segment's record is never above its session's used count). The
+  first splice is reached at step 22, the last step of the bound, so the
+  depth holds a reservation fill, one order committed and linked, and the
+  owner check of a short segment's splice, but not the page counts in the
+  cycle after it. Step 23 alone took more than three minutes. It does not reach a four-page reclaim walk, a
+  second commit meeting a reclaim of its session (the DR-3 case, which the
+  buffer unit test and the SVA copy cover), or a detached list returning
+  after a retransmission. The cover task reaches a link and a splice. A
+  commit freed under a close and a close of a list with pages were reached
+  at step 16 in a separate cover run, which is too slow for CI.
+* ``rx_deliver_order`` is bounded at depth 18. That is enough for one
+  frame to be delivered and closed with its status beat, but not for two
+  consecutive segments of one session, so the assertion that a good
+  segment starts where the previous one ended is exercised only by its
+  SVA copy in simulation. The formal environment also leaves out frames
+  that the parser drops after delivery has started, VLAN tags, payloads
+  over 16 bytes, and session state or window changes.
+* No liveness property is proved. That every accepted start gets a result
+  is proved as safety only (no result without a start, never two owed),
+  and the arbiter's bound is proved up to ``arb_hold`` rising. The grant
+  after that depends on the order controller and the frame engine. The
+  hold proof counts the wait from the last grant, withdrawn or not, which
+  is weaker than the specification's rule that a withdrawn grant does not
+  restart the wait.
+* ``tx_spec_result`` assumes that the frame engine asks for the checksum
+  once per launched frame and ends the frame after it, which is the rule
+  of the interface specification but is not proved of ``mtoe_tx_frame``.
+
+Missed cover points
+-------------------
+
+``make coverage`` reaches 83 of the 99 cover points. The 16 below are
+missed because no passing test drives their flow.
+
+* ``c_state_last_ack``, ``c_move_close_wait_to_last_ack``,
+  ``c_move_close_wait_to_closed`` and ``c_move_last_ack_to_closed``: a
+  session reaches CLOSE-WAIT, but no test then closes it, by CLOSE, ABORT
+  or a peer RST.
+* ``c_state_closing``, ``c_move_fin_wait_1_to_closing``,
+  ``c_move_closing_to_time_wait`` and ``c_move_closing_to_closed``: no
+  simultaneous close, in which the peer's FIN arrives before the ACK of
+  ours.
+* ``c_move_fin_wait_1_to_time_wait``: the peer never acknowledges our FIN
+  and sends its own in one segment.
+* ``c_move_fin_wait_1_to_closed``, ``c_move_syn_sent_to_closed`` and
+  ``c_move_syn_received_to_closed``: no RST, ABORT or retry limit while
+  the session is in FIN-WAIT-1, SYN-SENT or SYN-RECEIVED.
+* ``c_drop_no_session``: no test sends a well-formed frame whose 4-tuple
+  is not in the lookup.
+* ``c_drop_rst_invalid``: the fuzz sends RSTs in the window only, never
+  outside it.
+* ``c_deadline_fold_busy``: no order has a late field still being folded
+  at its checksum request (a field taken in the cycle before the MAC
+  takes beat 5).
+* ``c_phase_t7``: no test runs the MAC model with ``pacing`` 0, so the
+  deadline at t+7 with the MAC ready in every cycle is not reached.
+
 Features not yet built
 ----------------------
 
-* CI has lint, test and elab only. The coverage, formal and mutants
-  targets are not written, so there is no coverage figure, no SymbiYosys
-  proof (the single-ownership proof of the buffer among them) and no
-  mutant table. No cover points are collected.
 
 Weaknesses
 ----------
 
+* The commit slot in ``mtoe_rtx_buf_list`` holds one commit while the
+  sequencer finishes a walk of up to nine cycles, and a second capture
+  would overwrite it. The next start waits for ``buf_rsv_ready``, and the
+  refill queues behind the waiting commit, so the order path cannot
+  produce that. The unbounded search did find it when ``buf_close_valid``
+  repeats for one closed session in every cycle, which the session engine
+  never sends.
 * The fairness hold counts the wait from the last grant of any frame, not
   per request, so several requests waiting behind a continuous stream of
   orders are served one frame per hold.

@@ -191,9 +191,20 @@ Assumptions where the specification is open
 Tests
 -----
 
-Each test is ``mtoe_tb --test NAME --seed N``. ``dv/tests/tests.txt``
-lists the tests that ``make test`` runs, with a seed and an expected
-status, so a known failure can stay in the suite.
+Each top-level test is ``mtoe_tb --test NAME --seed N``.
+``dv/tests/tests.txt`` lists every test that ``make test`` runs, one a
+line, as a name, a seed, the expected status (``pass`` or ``fail``) and any
+extra arguments. A unit testbench is a row named ``unit:NAME``, which
+builds and runs ``dv/unit/NAME``, for example::
+
+    unit:rx_tcp        1  pass
+    rx_b2b             1  pass  --frames 1500
+
+A known failure stays in the list as ``fail``, and the same test has a
+line in the known issues. The runner fails on a test that fails against
+``pass`` and also on one that passes against ``fail``, so the list must be
+changed once the fault is fixed. A row that cannot run (no such
+testbench or test, or a failed build) is an error whatever it expects.
 
 .. list-table::
    :header-rows: 1
@@ -510,6 +521,303 @@ Longer runs use ``run_tests.py --only stress_mix --seed N --frames
 divergence, by calling ``mtoe_tb`` directly, so without the tshark
 step.
 
+Formal proofs
+-------------
+
+Five properties are proved with SymbiYosys at small sizes, where the
+solver can see every interleaving that simulation reaches only by chance.
+The arbiter's property is split into two proofs.
+Each proof is a wrapper in ``dv/formal`` that instantiates one unit, drives
+its inputs freely (with the few environment rules listed below) and states
+the property as one-expression immediate assertions, with small auxiliary
+state where the property needs history. Each ``.sby`` file has two tasks:
+``prove`` and ``cover``. The cover task must reach every cover statement of
+the wrapper, which shows that the assertions are not met vacuously. The
+units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
+(``PAGE_W`` 6, because the page counters of the list are as wide as the
+64-page cap).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 43 22 18
+
+   * - Proof
+     - Property
+     - Environment
+     - Engine and depth
+   * - ``tx_arb_cut``
+     - ``mtoe_tx_arb`` never offers an order and never offers a frame
+       beside ``ord_req``. A frame whose previous attempt (same session and
+       class, seen on ``fs_end_*``) was cut on the wire is offered with
+       ``fs_cuttable`` low. A withdrawal (cut, not sent) does not count as
+       a cut, and the cut is forgotten with its request (the session
+       closes, or a buffer read finds nothing to resend).
+     - The frame engine cuts or withdraws only a frame that was granted
+       cuttable.
+     - abc pdr, unbounded
+   * - ``tx_arb_hold``
+     - Once a request has waited ``MTOE_STARVE_LIMIT`` + 1 cycles since the
+       last grant, ``arb_hold`` is high and no offer is cuttable. Two
+       helper assertions keep that count at or below the unit's wait
+       counter and its shadow.
+     - A withdrawal ends one to three cycles after its own grant.
+     - abc pdr, unbounded
+   * - ``tx_spec_result``
+     - ``mtoe_tx_spec`` gives a result only for an accepted start and
+       takes no start while a result is owed. An order whose first
+       strobe is an abort (or an abort and a commit in one cycle) gets no
+       ``cmt_valid``, every ``cmt_valid`` comes with ``ord_csum_go``, and an
+       order commits at most once. Because SND.NXT, the IP ID and the
+       buffer pages change only on ``cmt_valid``, an abort changes none of
+       them.
+     - The frame engine asks for the checksum once per launched frame and
+       ends the frame after it.
+     - abc pdr, unbounded
+   * - ``rx_tcp_forward``
+     - For a watched session (any of them), the word that the forward
+       stage of ``mtoe_rx_tcp`` takes (``f_word_raw``) is the last word
+       written for that session, including the write in the same cycle.
+       A second assertion keeps the SRAM word equal to that last write.
+     - None beyond reset. Every event input is free.
+     - smtbmc yices, k-induction, unbounded (induction depth 6)
+   * - ``rtx_buf_pages``
+     - In ``mtoe_rtx_buf_list``, pages on the session lists plus free,
+       reserved, never used and in-flight pages always equal ``PAGES``. A
+       shadow owner per page follows every list operation and checks the
+       page's current owner at each move (a reserved page taken by a
+       commit, a spliced page on its session, a popped page on the free
+       list), and its counts must match ``buf_pages_used``, the free
+       length, the reservation and the high-water mark. A commit waiting
+       in the slot is linked before the next one is captured.
+     - One order at a time, started with ``buf_rsv_ready`` and enough free
+       pages, committed at least 7 cycles after its start. A session closes
+       only after an OPEN, and OPENs are at least 8 cycles apart. Reclaims,
+       closes, retransmission reads and ``rr_done`` are free, so they meet
+       a commit of the same session at every offset.
+     - smtbmc bitwuzla, bounded, depth 23
+   * - ``rx_deliver_order``
+     - For a watched session, every status beat on the strategy stream
+       answers the verdict of its own segment with the same outcome. A
+       good segment carries exactly the bytes from its ``sev_deliv_seq`` to
+       its ``sev_deliv_end``, in order with no gap or duplicate (each
+       payload byte carries the low byte of its own SEQ), and starts where
+       the previous good segment ended.
+     - The parser side sends one frame at a time with gaps, the lookup
+       result with beat 4, the header event with beat 5 and the end event
+       one or two cycles after the last beat. Every frame passes the
+       parser, and the payload is 1 to 16 bytes. Sessions are ESTABLISHED
+       with a fixed window edge. Verdicts come in event order, and a good
+       one needs ``sev_deliv_seq`` equal to the modelled RCV.NXT.
+     - abc bmc3, bounded, depth 18
+
+``make formal`` runs ``dv/scripts/run_formal.sh``, which starts the prove
+and cover tasks of every proof, three tasks at a time (``PAR``), each under
+a time limit (``FORMAL_TIMEOUT``, 330 seconds). It prints one line per
+proof with its result, the engine and the depth, and fails on any proof or
+cover task that does not end PASS, a time-out included. The work folders are under
+``$(BUILD)/formal``.
+
+Each property also exists as concurrent SVA in ``dv/checkers/formal``,
+bound to the same module, so it runs in Verilator at full size:
+``mtoe_rtx_buf_pages_chk`` (page conservation), ``mtoe_tx_spec_result_chk``,
+``mtoe_tx_arb_cut_chk``, ``mtoe_rx_tcp_forward_chk`` (every session) and
+``mtoe_rx_deliver_order_chk``. The last one also covers frames that the
+parser drops after delivery has started, whose segments end bad without an
+event. The unit testbenches of those units and the top-level testbench
+load them.
+
+To check that the proofs can fail, each was run once against a copy of
+its unit with a one-line fault, and each failed: the control-frame cut-once
+flag ignored in ``fs_cuttable``, ``arb_hold`` without its starvation term,
+the abort strobe never taken, and the
+result never marked reported in ``mtoe_tx_spec``, forwarding switched off in
+``mtoe_rx_tcp``, the splice leaving the used count unchanged in the buffer
+list (caught at step 23, so only in a run deeper than the CI bound), and
+the first beat not shifted in ``mtoe_rx_deliver``. Two other
+faults in ``mtoe_tx_spec`` (commit winning a tie with abort, and no abort
+term in the go condition) passed, because the abort then blocks the go
+through the other term, so those two are equivalent to the design.
+
+What is not proved, and why, is listed in the known issues. In short, the
+two bounded proofs are not unbounded because their invariants depend on the
+linked lists in the page RAM and on the event queue, and no liveness
+property is proved (a result for every start, a grant within its bound)
+beyond the hold that the arbiter raises.
+
+Coverage
+--------
+
+``make coverage`` runs every row of ``dv/tests/tests.txt`` again, built
+with Verilator's ``--coverage-line`` and ``--coverage-user``, with the
+cover checker ``dv/checkers/cover/mtoe_cover.sv`` bound to ``mtoe_top`` in
+the top-level build. Each run writes its own data file, the runs are
+merged with ``verilator_coverage``, and ``dv/coverage/report.py`` prints
+the line and branch figures of every file in ``rtl/`` and in total, and
+every cover point as hit or missed. Only ``rtl/*.v`` counts, so the
+checkers, the testbenches and the macro models in ``dv/macros`` are left
+out. A point is counted once for its source position, and it is hit when
+any instance of its module reached it in any run.
+
+The target is 90 % of the lines and 90 % of the branches, taken on the
+totals. The per-file figures are printed for reading and are not held to
+the target. The report script fails when a total is below target, when a
+cover point is missed, when a run of the list left no data, when the
+merged data has no points or a file of ``rtl/`` has none that the
+exclusions do not name, and when an exclusion no longer matches its line. A missed figure or cover point
+passes only when ``doc/known_issues.rst`` carries it: the figure as a
+``line coverage`` or ``branch coverage`` entry with its number, and a
+cover point by its name in literal quotes.
+
+How the figures are counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator places a line point at the start of every block (an
+``always`` body, a ``begin`` group, an ``else if`` arm or a case item),
+and the point carries the source lines that the block runs straight
+through. A branch point is placed on each arm of an ``if`` (the ``else``
+arm is counted even when the source has none) and of a ``? :``
+expression. We count:
+
+* a line as every source line that a line or branch point names, hit
+  when any point that names it was reached, which is what
+  ``verilator_coverage --write-info`` reports as lcov line data;
+* a branch as every ``if`` arm, every ``? :`` arm, and every case item
+  including ``default``. Verilator files case items as line points, so the
+  script adds them to the branches itself.
+
+So an ``if`` without ``else`` whose condition was always true shows as a
+missed branch but not as a missed line, and a case item that was never
+selected is a missed line and a missed branch.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion, one a line, with
+the file, the line or line range (or ``file`` for all of it), the kind of
+point (or ``all``), the text that must still stand on the first line, and
+the reason. A rule whose text has moved fails the report, so the list has
+to follow the RTL. At present it names three whole files and no lines:
+``mtoe_top.v`` and ``mtoe_rtx_buf.v`` hold only instances and assigns,
+which carry no points, and the behavioural array of ``mtoe_ram_1r1w.v`` is
+never compiled because every test builds with ``MTOE_USE_MACROS`` and
+every 1R1W instance maps to a macro.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover checker reads the top-level nets and a few signals inside the
+units by their hierarchical names, and each point is a ``cover
+property`` sampled on the clock outside reset. The report lists every
+point by its label with its hit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Points
+     - Hit when
+   * - ``c_result_*``
+     - ``m_result_valid`` with each of the seven result codes.
+   * - ``c_drop_*``
+     - The parser's or the session engine's statistics event carries
+       each of the 23 drop reasons.
+   * - ``c_state_*``
+     - Any session's published state is each of the ten TCP states.
+   * - ``c_move_*``
+     - Any session's published state moves along one of the 21
+       transitions the engine implements: CLOSED to SYN-SENT, SYN-SENT to
+       ESTABLISHED, SYN-RECEIVED or CLOSED, SYN-RECEIVED to ESTABLISHED or
+       CLOSED, ESTABLISHED to FIN-WAIT-1, CLOSE-WAIT or CLOSED, FIN-WAIT-1
+       to FIN-WAIT-2, CLOSING, TIME-WAIT or CLOSED, FIN-WAIT-2 to TIME-WAIT
+       or CLOSED, CLOSE-WAIT to LAST-ACK or CLOSED, CLOSING to TIME-WAIT
+       or CLOSED, LAST-ACK to CLOSED and TIME-WAIT to CLOSED.
+   * - ``c_grant_*``
+     - The arbiter hands the frame engine a frame of each kind: order,
+       fast and RTO retransmission, and the control kinds ACK, DUPACK,
+       CHALLENGE, RST, SYN, FIN and PROBE.
+   * - ``c_cut_*``, ``c_poison``
+     - A control frame, a fast retransmission and an RTO retransmission
+       each end cut, and an order frame ends poisoned.
+   * - ``c_deadline_*``
+     - Each row of the outcome table at the deadline, taken at the
+       checksum request: SENT, ABORTED, DEADLINE with no commit, with
+       payload missing and with a fold in progress, WINDOW, STATE, and an
+       abort in the deadline cycle turning DEADLINE into ABORTED.
+   * - ``c_phase_t*``
+     - The pacing phase, seen as the cycle after the start in which the
+       checksum request comes (the MAC taking beat 5), for orders launched
+       in their start cycle: t+7 with the MAC ready in every cycle, and
+       t+12 to t+16 at 10 Gb/s.
+   * - ``c_page_cap``, ``c_page_cap_refused``, ``c_pool_empty``
+     - A session holds 64 pages, a start is refused while one does, and
+       ``FREE_PAGES`` reaches zero.
+   * - ``c_wrap_*``
+     - A comparison of two SEQs that lie on either side of 2^32 (less
+       than 2^30 apart) in each unit that compares SEQs: delivery (header
+       SEQ against the predicted RCV.NXT), the session engine (segment SEQ
+       against RCV.NXT, and ACK against SND.UNA), the buffer (the head
+       segment's SEQ against SND.UNA when its sequencer fetches it), the RTT timer (ACK
+       against the end of the timed segment), the speculative controller
+       (the order's end against the send limit at the checksum request)
+       and its readiness table (SND.NXT against the send limit).
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+Measured by ``make coverage`` over the 49 rows of the list expected to
+pass (13 unit testbenches and 36 top-level runs), with the three
+whole-file exclusions of ``dv/coverage/exclusions.txt`` and no others.
+Only a passing run adds data, so the two tests listed as ``fail`` add
+none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Counted
+   * - Line coverage of ``rtl/``
+     - 90 %
+     - 99.1 %
+     - 3,618 of 3,651 lines
+   * - Branch coverage of ``rtl/``
+     - 90 %
+     - 98.2 %
+     - 1,430 of 1,456 branches
+   * - Cover points
+     - every point
+     - 83 of 99
+     - 16 missed
+
+The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v``,
+``mtoe_tx_arb.v`` and ``mtoe_tx_spec.v``, each at 96.2 % of its branches,
+and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 16
+missed cover points are listed by name
+in the known issues, and ``make coverage`` passes only because they stand
+there. They are whole flows that no passing test drives:
+leaving CLOSE-WAIT, a simultaneous close (CLOSING), any close from
+SYN-SENT, SYN-RECEIVED or FIN-WAIT-1, an unknown 4-tuple, an
+out-of-window RST, a late field still folding at the checksum request,
+and the MAC ready in every cycle.
+
+Run time
+~~~~~~~~
+
+On the shared 8-core machine, with other builds keeping the load near
+25, ``make coverage`` took 27 min from a clean build with ``PAR=2
+JOBS=2`` (21 CPU minutes), of which 25 min was the coverage build of
+``mtoe_tb``, and ``make test`` took 25 min (16 CPU minutes, 13 min of it
+the build of ``mtoe_tb``). In the last run, with both targets side by side
+after RTL changes, ``make coverage`` took 13.6 min (``PAR=3``, 11.4 min of
+it the coverage build of ``mtoe_tb``) and ``make test`` 11.3 min. With
+every testbench already built, the simulations and the report of ``make
+coverage`` took 2 min with ``PAR=3``. Nearly all of the time is C++ compilation. The
+ten-minute aim for ``make coverage`` and the half hour for the whole CI
+run have not been timed on an idle machine, and ``.ci/run`` itself has not
+been run.
+
 Measured targets
 ----------------
 
@@ -624,11 +932,18 @@ the bound.
 Running
 -------
 
-``make -C dv/tb tb`` builds ``mtoe_tb`` and ``make -C dv/tb test`` runs
-``model_check`` and every test in the list. ``make -C dv/tb run TEST=name
-SEED=n`` runs one test, and ``make -C dv/tb fuzz-long`` runs the 200,000
-frame fuzz. ``BUILD`` sets the build folder. Logs and captures go to
-``$(BUILD)/run``, and the summary prints every measured figure.
+``make test`` runs ``model_check`` and then ``dv/scripts/run_tests.py``
+on the whole list. The runner builds ``mtoe_tb`` once and each unit
+testbench it needs, runs ``PAR`` tests at a time (2 unless set, with
+``JOBS`` compile jobs each), checks every top-level capture with tshark,
+prints one line per test with its measured figures, and ends with a line
+such as ``39 passed, 0 failed``. It exits non-zero on any unexpected
+status. One test runs with ``run_tests.py --only NAME --seed N`` (add
+``--frames K`` or ``--timeout 0`` for long runs, and ``--tb`` to use a
+testbench already built). ``make unit-NAME`` builds and runs one unit
+testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
+``BUILD`` sets the build folder. Logs and captures go to
+``$(BUILD)/verif/run`` and unit logs to ``$(BUILD)/unit/NAME``.
 
 Status
 ------
@@ -638,7 +953,8 @@ for the reason given in the known issues, and every other test passes.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
-fuzz seed of the list. Coverage points are not yet collected.
+fuzz seed of the list. ``make coverage`` meets both line and branch
+targets and misses 16 of the 99 cover points (see Coverage results above).
 
 These are not yet checked at the top level: a carry into the high half of
 a 64-bit counter, a SESSION refusal (the register cannot hold a session
