@@ -333,6 +333,27 @@ sampling cycle called r, the last payload beat must be taken by r-2 for
 the order to go out good, and a late field taken in r-1, or in r together
 with the commit, is still being folded and gives DEADLINE.
 
+The state and window checks use the published values of cycle r. A
+received segment changes them (a RST moves the state, an ACK the send
+limit) in cycle L + 8 or L + 9, where L is the cycle in which its last beat
+is accepted on ``s_mac_rx``. The session engine takes an event only in
+even cycles, counted from 0 at the first cycle in which ``rst`` is low, so
+the change comes in L + 8 when L is even and in L + 9 when L is odd. An
+order sees the change when r is at or after that cycle, and a commit then
+ends STATE or WINDOW. With an earlier r the order is judged on the old
+values and can still leave SENT. A segment never waits behind another
+segment, but it is taken later than this while the session engine holds
+events back because its timer-command or exception queue is full, which
+only a burst of timer expiries or host commands in adjacent slots can
+cause.
+
+For example, an order starts in cycle c on an idle link and an exact RST
+for its session starts to enter in c+4. The RST's eight beats end in c+11
+at the earliest, so the state changes in c+19 or later, while beat 5 of
+the order is accepted a few cycles after c+12. The order leaves SENT, and
+the RST then closes the session and returns its list with the new
+segment.
+
 The result strobe comes one cycle after the event that decides it when
 that is a REFUSED start, an abort before cycle r or a LENGTH error, and in
 r+2 for an order decided in cycle r, because an abort in r+1 can still
@@ -394,6 +415,15 @@ so a short message (a cancel, say) can still be started while a longer
 type of the same session is refused. A start of type t for a session whose
 bit t is low is answered with REFUSED. The bits are registered and lag the
 state behind them by one or two cycles.
+
+A message length takes effect in the cycle in which the ``MSG_LEN01`` or
+``MSG_LEN23`` write answers with ``s_axil_bvalid``, and a start from that
+cycle on launches the new length. In that first cycle the bit of every type
+whose length the write changed is low, and from the next cycle it is judged
+on the new length. A start in that cycle is therefore REFUSED rather than
+admitted on a bit judged for the old length. For example, with 63 pages on
+the list and type 0 grown from 200 to 1,000 bytes, such a start would
+otherwise link four pages and take the session to 67.
 
 ``s_start_ready`` is low in reset, while an earlier order is unresolved or
 its frame is still being sent, while a committed order's payload is still

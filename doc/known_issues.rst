@@ -59,10 +59,10 @@ Targets not yet met or not measured
   seed 2 at frames 102,080 to 102,082. An exact peer RST for session 2
   starts to enter four cycles after an order of that session starts. The
   model ends the order STATE, but the engine sends the frame good and
-  reports SENT. The specification does not give the delay from a RST's
-  last beat to the state that the check at beat 5 sees, so it is not yet
-  settled which side is wrong. CI runs two seeds of 15,000 frames, which
-  pass.
+  reports SENT. The interface specification now gives that delay (eight or
+  nine cycles from the RST's last beat, under Deadline), and by it the
+  order is SENT, so the model still has to be aligned with the rule. CI
+  runs two seeds of 15,000 frames, which pass.
 
 Features not yet built
 ----------------------

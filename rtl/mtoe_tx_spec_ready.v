@@ -151,6 +151,14 @@ module mtoe_tx_spec_ready #(
     end
   end
 
+  // Types whose entry changes with this write. The ready bits of the next
+  // cycle were judged on the old entries while a start then reads the new
+  // ones, so we hold those bits low for that cycle.
+  wire [LEN_W-1:0] written_low = entry_reg[{prm_session, prm_high_pair, 1'b0}];
+  wire [LEN_W-1:0] written_high = entry_reg[{prm_session, prm_high_pair, 1'b1}];
+  wire change_low = prm_write && (entry_of(prm_data[LEN_W-1:0]) != written_low);
+  wire change_high = prm_write && (entry_of(prm_data[HIGH_LSB+:LEN_W]) != written_high);
+
   // Page counts that still fit in the pool, by page count minus one. The
   // largest message needs four pages, so only counts 1 to 4 are judged.
   localparam FITS = 4;
@@ -198,9 +206,14 @@ module mtoe_tx_spec_ready #(
 
       wire [TYPES-1:0] type_ok;
       wire [TYPES-1:0] type_window_ok;
+      wire [TYPES-1:0] type_changed;
 
       for (t = 0; t < TYPES; t = t + 1) begin : g_type
+        localparam [SESSION_W-1:0] ID = s;
+        localparam [TYPE_W-1:0] INDEX = t;
         wire [LEN_W-1:0] type_entry = entry_reg[s*TYPES+t];
+        wire change = INDEX[0] ? change_high : change_low;
+        assign type_changed[t] = change && (prm_session == ID) && (prm_high_pair == INDEX[1]);
         // Bits 9:8 of length minus one are the page count minus one
         assign type_ok[t] = !type_entry[OFF] && page_fit[type_entry[OFF-1:PAGE_SHIFT]];
         // room < len is room <= len - 1
@@ -218,7 +231,8 @@ module mtoe_tx_spec_ready #(
           longest_base_reg[s]             <= 1'b0;
           wnd_blocked_reg[s]              <= 1'b0;
         end else begin
-          order_ready_reg[s*TYPES+:TYPES] <= {TYPES{other_ok}} & type_ok & type_window_ok;
+          order_ready_reg[s*TYPES+:TYPES] <= {TYPES{other_ok}} & type_ok & type_window_ok &
+              ~type_changed;
           longest_base_reg[s] <= other_ok && any_reg[s] && type_ok[longest];
           wnd_blocked_reg[s] <= longest_base_reg[s] && !ready_row[longest];
         end

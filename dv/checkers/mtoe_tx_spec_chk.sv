@@ -18,6 +18,11 @@ module mtoe_tx_spec_chk #(
 
     input logic m_result_valid,
 
+    input logic [                SESSION_W-1:0] s_start_session,
+    input logic                                 look_ok,
+    input logic [              `MTOE_LEN_W-1:0] look_len,
+    input logic [SESSIONS*`MTOE_PAGE_CNT_W-1:0] buf_pages_used,
+
     input logic [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim,
 
     input logic                   ord_csum_req,
@@ -109,6 +114,20 @@ module mtoe_tx_spec_chk #(
   ) && $stable(
       s_order_tlast
   ));
+
+  // A start is taken only with room under the page cap for the length it
+  // launches, judged on the page counts of the cycle before
+  localparam CNT_W = `MTOE_PAGE_CNT_W;
+  localparam PAGE_SHIFT = 8;
+
+  logic [SESSIONS*CNT_W-1:0] used_before;
+  always_ff @(posedge clk) used_before <= buf_pages_used;
+
+  wire [CNT_W-1:0] start_used = used_before[s_start_session*CNT_W+:CNT_W];
+  wire [`MTOE_LEN_W-1:0] start_pages = (look_len + `MTOE_LEN_W'(255)) >> PAGE_SHIFT;
+  a_start_page_cap :
+  assert property (@(posedge clk) disable iff (rst)
+      start_fire && look_ok |-> 32'(start_used) + 32'(start_pages) <= `MTOE_SESSION_PAGE_CAP);
 
   // SND.NXT + len never passes the published send limit at a commit
   wire [SEQ_W-1:0] commit_end = cmt_seq + {{(SEQ_W - `MTOE_LEN_W) {1'b0}}, cmt_len};

@@ -256,6 +256,55 @@ module tb;
     end
   endtask
 
+  // Length write next to a start. Session 2 holds 61 to 63 pages and type 0
+  // grows from 200 bytes (one page) to 1,000 bytes (four pages), so a start
+  // in any of the three cycles after the write must be refused.
+  task automatic length_write_starts();
+    for (int used = 61; used <= 63; used++) begin
+      for (int gap = 1; gap <= 3; gap++) begin
+        automatic order_t o = plain(2, 0);
+        automatic int refused_before = result_counts[`MTOE_RES_REFUSED];
+        automatic int results_before = result_total();
+        write_len(2, 0, 200);
+        ready_session(2);
+        env_used[2] <= 7'(used);
+        repeat (4) tick();
+        checks++;
+        if (order_ready[2*4] !== 1'b1) fail($sformatf("%0d pages: 200 bytes not ready", used));
+
+        // write in cycle w, start in w + gap
+        last_prm_cycle = cycle + 6;
+        m_len[2][0] = 1000;
+        prm_valid <= 1'b1;
+        prm_session <= SESSION_W'(2);
+        prm_addr <= 6'h0a;
+        prm_data <= {5'd0, 11'(m_len[2][1]), 5'd0, 11'd1000};
+        tick();
+        prm_valid <= 1'b0;
+        repeat (gap - 1) tick();
+        o.commits.push_back(2);
+        run_order(o);
+        settle();
+
+        checks++;
+        if (result_counts[`MTOE_RES_REFUSED] - refused_before != 1 ||
+            result_total() - results_before != 1)
+          fail($sformatf("%0d pages, start %0d cycles after the write: %0d results, %0d REFUSED",
+                         used, gap, result_total() - results_before,
+                         result_counts[`MTOE_RES_REFUSED] - refused_before));
+      end
+    end
+    env_used[2] <= 7'd0;
+    settle();
+    $display("length write next to a start done");
+  endtask
+
+  function automatic int result_total();
+    int total = 0;
+    foreach (result_counts[i]) total += result_counts[i];
+    return total;
+  endfunction
+
   // Sampling and model, every edge
   bit rd_pending;
   always @(posedge clk) begin
@@ -337,6 +386,7 @@ module tb;
     tick();
 
     run_scenarios();
+    length_write_starts();
 
     report_results();
     $display("checks %0d, exceptions %0d, cycles %0d", checks, exc_seen, cycle);
