@@ -209,13 +209,26 @@ The IP ID and FIN-sent bits live in a 32 x 17 regfile, read when a frame
 is launched and written back with the stamped IP ID plus one when a frame
 completes or an order commits. OPEN marks a session fresh in a flop
 instead of writing the regfile, so the one write port stays free for the
-frame that ends in the same cycle. The transmit header is
+frame that ends in the same cycle. A fresh session reads as IP ID 0 with
+no FIN sent, and only the write-back of a frame launched while fresh
+clears the flop. A frame still in flight when OPEN arrives belongs to the
+old connection, so its write-back and its SND.NXT step are dropped. The
+write lands in the cycle the last beat is accepted (or the commit), and
+the next launch comes a cycle later at the earliest, because the frame
+engine takes one frame at a time and a cut frame writes nothing. So the
+launch read always sees the previous frame's ID plus one, and three
+duplicate ACKs sent back to back carry k, k+1 and k+2.
+
+A SYN-slot build does not start while a frame of its session is granted
+or in flight (``frame_busy``). In a simultaneous open the SYN
+retransmission granted just before the peer's SYN arrives is therefore
+sent whole from the old slot, and the rebuild follows it. The transmit header is
 54, 58 (VLAN), 66 (timestamps) or 70 bytes (both), payload follows right
 after it, and the checksum beat is beat 6 in all four variants (TCP
 checksum at bytes 50 and 51, or 54 and 55 with VLAN).
 
-An order starts in cycle t. Its session and type address the template RAM
-in the same cycle, and beat 0 is on the MAC interface in t+2 when the link
+An order starts in cycle t. Its session addresses the control slot of the
+template RAM and its type selects the length entry in the same cycle, and beat 0 is on the MAC interface in t+2 when the link
 is idle. Payload beats are taken one per cycle from t on and summed as
 they arrive. Beats 0 to 15 are staged in byte-enabled flops, the rest in a
 128 x 64 regfile, so orders of up to 1,024 bytes fit. A late field (beat
@@ -460,6 +473,80 @@ Several list operations can meet, and these rules order them:
 * A list return waits while a splice of its session is in flight and
   while a retransmission of that session has a segment pinned.
 
+Sequencer and head regfile
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every list operation except the reservation refill runs in the one
+sequencer, which starts at most one operation per idle cycle and owns the
+head regfile, the link macro and the record macro until it is idle again.
+In an idle cycle it picks, in this order: a detached list whose pin has
+dropped, a list return, an append, a retransmission lookup, a refill and
+a reclaim. The regfile is read only in an idle cycle and its word is used
+in the next cycle, which never writes it. It is written only by an append
+to an empty list, itself an idle cycle, or in the splice cycle, which
+always goes back to idle. A read therefore comes at least one cycle after
+the last write of that session and sees it, so no forwarding is needed.
+The checker asserts that the word used is the newest one written
+(``a_srec_fresh``).
+
+As an example, session 4 holds S1 (head page H1, SEQ 1000, 200 bytes)
+and S2 (H2, SEQ 1200, 200 bytes), and SND.UNA moves to 1400. The reclaim
+is picked two cycles after the pulse, in c0. A one-page segment takes
+five cycles, and each further page adds a walk read and a walk data cycle
+before the splice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 38 38
+
+   * - Cycle
+     - State
+     - Head regfile
+     - Link and record macros
+   * - c0
+     - IDLE
+     - Read session 4, {H1, 1000}
+     -
+   * - c1
+     - FETCH
+     -
+     - Read H1
+   * - c2, c3
+     - CHECK, DECIDE
+     -
+     - S1 ends at 1200, not beyond 1400
+   * - c4
+     - SPLICE
+     - Write {H2, 1200}
+     - Link S1 to the free list
+   * - c5
+     - IDLE
+     -
+     -
+   * - c6
+     - IDLE
+     - Read session 4, {H2, 1200}
+     -
+   * - c10
+     - SPLICE
+     - Write {next page, 1400}
+     - Link S2 to the free list
+
+The reclaim pick is registered from the pending bits, so the second pass
+starts in c6 rather than c5. An ABORT in any of these cycles sets the
+session's close bit and is picked at the next idle cycle (c5 or c11 at
+the earliest), ahead of the reclaim, so it returns exactly the pages
+still on the list. A retransmission request sets the session's reclaim
+bit itself, and its lookup is picked only in an idle cycle with no
+reclaim or close pending for its session, no detached list waiting and no
+commit being captured. Every splice that SND.UNA allows is therefore done
+before the lookup reads the head, and the lookup then has the three ports
+to itself until it has found its segment and walked its pages. The refill
+writes the link macro only in an idle or pop cycle, so it never meets a
+lookup either. ``dv/unit/rtx_buf`` issues an ABORT and lookups after full
+and partial ACKs of two to four segments at every cycle from the reclaim
+pulse to 64 cycles after it.
+
 Timers
 ------
 
@@ -591,11 +678,15 @@ Memories
      - 64 x 64 bits
      - ``fakeregfile_128x64``
      - 1R1W
+   * - Exception queue
+     - 128 x 64 bits
+     - ``fakeregfile_128x64``
+     - 1R1W
 
 Anything else of 4,096 bits or less stays in flops. The IP ID table, the
-list heads, the counters, the session engine's receive window parameter
-and its published TS.Recent are the exceptions, because each is only ever
-touched one word a cycle. The list heads and the counters replace about
+list heads, the counters, the arbiter's RST sequence numbers, the session
+engine's receive window parameter and its published TS.Recent are the
+exceptions, because each is only ever touched one word a cycle. The list heads and the counters replace about
 1,300 and 1,100 flops, and the two session engine regfiles about 2,000.
 Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the

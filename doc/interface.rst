@@ -406,7 +406,7 @@ Readiness
 ~~~~~~~~~
 
 ``order_ready[s*4 + t]`` is high when session s is ESTABLISHED or
-CLOSE-WAIT, its control and order templates are built, no CLOSE is pending,
+CLOSE-WAIT, its control template is built, no CLOSE is pending,
 and a message of type t has room under three limits: 64 pages on the
 session's list, the free pages of the pool, and the peer's window
 (SND.NXT + length within SND.UNA + SND.WND). Each page holds 256 bytes and
@@ -528,6 +528,18 @@ FIN-WAIT-2 runs the long timer with the ``TIME_WAIT`` interval. It is
 armed on entering FIN-WAIT-2 and restarted by every segment whose data is
 accepted in FIN-WAIT-2. Segments without accepted data (pure ACKs,
 out-of-order data) do not restart it.
+
+In ESTABLISHED and CLOSE-WAIT the long timer is the keepalive (RFC 9293
+section 3.8.4). Every segment that passes the sequence and ACK checks
+restarts it with the ``KEEPALIVE`` interval, the peer's ACK of a probe
+included, and each expiry sends a keepalive probe and restarts it. When
+``RETRY`` probes in a row have gone unanswered, the next keepalive expiry
+aborts the connection as the RTO does at its retry limit. A RST with SEQ =
+SND.NXT is sent, the session moves to CLOSED, its pages return to the free
+list and one RETRY_LIMIT record with SND.UNA is raised. A ``RETRY`` of 0
+is taken as 1. For example, with ``KEEPALIVE`` = 40 and ``RETRY`` = 3, a
+peer that falls silent at TSval tick 0 gets probes at ticks 40, 80 and 120
+and the RST at tick 160, each within the timer's resolution.
 
 Registers
 ---------
@@ -684,6 +696,12 @@ Where requests meet
      - The segment being retransmitted is pinned and freed after its frame
        ends. A retransmission starts from the first segment ending beyond
        SND.UNA.
+   * - An ACK that frees several segments and an ABORT or retransmission
+       request of the same session
+     - Every acknowledged segment is freed once. The list return that
+       follows takes exactly the segments still held. A retransmission
+       request is answered after the last splice, with the first segment
+       ending beyond the SND.UNA it carries.
    * - ABORT or peer RST while a retransmission of the session is sent
      - The session is CLOSED at once, but its list returns to the free list
        only after the retransmission frame ends, so no page being read is
@@ -710,6 +728,12 @@ Where requests meet
    * - Timer expiry and the ACK that cancels it
      - The session engine re-checks the expiry against its current state,
        so an RTO expiry with nothing outstanding does nothing.
+   * - Keepalive expiry at the retry limit and a segment from the peer
+     - The session engine decides events in the order it takes them. If it
+       accepted a segment of the session after the previous keepalive
+       expiry, the expiry at the limit sends a probe instead of the abort,
+       because the count may have been taken before the segment's restart
+       reached the timers.
    * - Delayed ACK and a commit
      - The commit cancels the delayed ACK only if RCV.NXT still equals the
        ACK number the order frame carried.
@@ -788,6 +812,11 @@ Published state
      - ``mtoe_conn_mgr``
      - The SYN slot holds the options agreed with the peer, so a SYN-ACK
        can be sent from it. Cleared by OPEN.
+   * - ``frame_busy``
+     - ``mtoe_tx_frame``
+     - A frame of the session is granted in this cycle or is in flight,
+       from its launch to the cycle its last beat is accepted. Not
+       registered.
    * - ``conn_closing``
      - ``mtoe_conn_mgr``
      - CLOSE has been requested. No new order is started on the session.
@@ -841,20 +870,30 @@ Only one command is in progress at a time.
   ``bld_ws_ok`` allows it. OPEN and BUILD set both high, and the rebuild
   before a SYN-ACK sets them to what the peer's SYN carried. With
   ``bld_full`` high it builds the control slot with the settled options.
-  ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift`` change in the
-  cycle before ``bld_done``. A SYN-ACK must not be requested before the
+  ``tr_vlan``, ``tr_syn_ts``, ``tr_syn_ws``, ``tr_ts`` and ``tr_shift``
+  change in the cycle before ``bld_done``, ``tr_vlan`` on every build and
+  the others on the build of their own slot. A SYN-ACK must not be requested before the
   rebuild's ``bld_done``. Builds take the port in this order: the running
-  command, SYN-ACK rebuilds, then builds after the handshake.
+  command, SYN-ACK rebuilds, then builds after the handshake. A SYN-slot
+  build (OPEN, BUILD or the rebuild before a SYN-ACK) is not started while
+  ``frame_busy`` of its session is high, so a SYN already granted is sent
+  whole from the old slot.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
-  ``mtoe_rtx_buf`` sets the session's open bit.
+  ``mtoe_rtx_buf`` sets the session's open bit. A frame of the session
+  launched before ``open_*`` (a RST of the old connection, say) still goes
+  out, but its end changes neither SND.NXT, the IP ID nor the FIN-sent bit.
+  A frame launched in the same cycle as ``open_*`` counts as one of the new
+  connection. The first frame of the new connection stamps IP ID 0, also
+  when an earlier attempt of it was cut.
 * ``hev_*`` to ``mtoe_rx_tcp``: a valid/ready host event (OPEN with the ISN,
   CLOSE, ABORT, READBACK, WINDOW with the receive window), answered by a
   one-cycle ``hev_done`` with ``hev_refuse`` and, for READBACK, the
   ``rb_*`` snapshot taken in the decide stage of the event.
 
-``mtoe_rx_tcp`` answers a SYN-ACK that establishes the connection with a
+``mtoe_rx_tcp`` answers the segment that establishes the connection (the
+peer's SYN-ACK, or in a simultaneous open its ACK or SYN-ACK) with a
 one-cycle ``est_*`` pulse carrying the settled options, and
 ``mtoe_conn_mgr`` then builds the control slot and sets
 ``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
@@ -917,7 +956,11 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
        carries its SEQ in ``ctl_seq``. SYN and SYNACK set one flag, and
        the frame takes flags SYN and ACK when the session is SYN-RECEIVED
        at send time. Every control frame carries the RCV.NXT and window
-       current at send time.
+       current at send time. Send time is the grant, the cycle
+       ``mtoe_tx_frame`` takes the frame. While ``tmpl_ready`` of the
+       session is low only SYN, SYN-ACK and RST (the RST only from SYN-SENT
+       or SYN-RECEIVED, from the SYN slot) are granted and every other
+       request waits, so no frame reads a control slot that is not built.
    * - ``rtx_*``
      - ``mtoe_tx_arb``
      - Retransmit the first segment ending beyond ``rtx_una`` (FAST or RTO),
@@ -940,9 +983,11 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
        SND.UNA for the RTT sample.
 
 ``mtoe_timers`` sends expiries to the session engine as ``tev_*``
-(valid/ready), with ``tev_limit`` set on the RTO expiry that reaches the
-retry limit. The session engine re-checks every expiry against its
-current state, so a stale one does nothing.
+(valid/ready), with ``tev_limit`` set on the RTO or keepalive expiry that
+reaches the retry limit. The session engine re-checks every expiry against
+its current state, so a stale one does nothing. It restarts the keepalive
+with KEEPALIVE for a segment from the peer and with KEEPALIVE_AGAIN after
+its own probe, and only KEEPALIVE_AGAIN leaves the probe count running.
 
 Order path
 ~~~~~~~~~~
@@ -1006,9 +1051,11 @@ is queued, so a build started after a write always sees it. Template reads
 run at most a few beats ahead of the MAC, and a held checksum beat reuses
 its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
 therefore leaves more free cycles than the parameter bus can fill at one
-write in two cycles, so the queue cannot overflow. A MAC that takes a beat
-every cycle can overflow it under a long burst of parameter writes. and ``fs_*`` passes the next frame from the arbiter to
-the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+write in two cycles. A MAC that takes a beat every cycle can fill the
+queue under a long burst of parameter writes, and then ``prm_ready`` is
+low and the register block holds the write until it is taken.
+
+``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 

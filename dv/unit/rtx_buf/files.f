@@ -9,3 +9,4 @@ dv/macros/fakeram7_64x256.v
 dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_32x46.v
 dv/checkers/mtoe_rtx_buf_chk.sv
+dv/checkers/formal/mtoe_rtx_buf_pages_chk.sv
