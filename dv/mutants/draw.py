@@ -130,8 +130,8 @@ def candidates():
                 continue
             if "for (" in text or "case" in text:
                 continue
-            control = control_faults(text)
-            data = datapath_faults(text)
+            control = [f for f in control_faults(text) if f[1].strip() != text.strip()]
+            data = [f for f in datapath_faults(text) if f[1].strip() != text.strip()]
             if control:
                 found.append((unit[0], unit[2], path, number, text, "control", control))
             elif data:
