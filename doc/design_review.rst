@@ -249,6 +249,31 @@ fail, and does.
        used is fresh.
      - ``dv/unit/rtx_buf`` (``multi_splice_sweep``, fails with the write
        delayed one cycle), ``dr7_close_commit``, ``dr20_close_pinned``
+   * - DR-23
+     - A request has waited past the fairness bound. It is granted in the
+       cycle after an order's tlast, and the next order started a cycle
+       later withdraws it, so a strategy that starts whenever it can holds
+       the request back without end.
+     - high
+     - No fault in the RTL. A frame granted under the fairness or fast
+       retransmission hold is marked not cuttable, so it is never
+       withdrawn. The interface now says so, and ``a_uncuttable_whole``
+       checks that such a frame ends whole.
+     - ``dv/unit/tx_fair`` case 7 (fails with the marking removed),
+       ``starve_guard``
+   * - DR-24
+     - A prefetch pins the head segment at the second duplicate ACK, and a
+       peer RST then closes the session, or an RTO retransmission is
+       withdrawn and its session closed. The pin is never released and
+       every retransmission stops.
+     - high
+     - Both cases were already released. A related fault was fixed: a
+       held prefetch with no fast retransmission behind it kept the reader,
+       so another session's RTO waited without bound. It now gives way and
+       is read again later. The interface lists every release of a read
+       without a frame, and ``a_closed_read_released`` checks the close.
+     - ``dv/unit/tx_ctrl`` ``pin_release`` (its last case failed before
+       the fix), ``dr20_close_pinned``, ``return_cut``, ``loss_recovery``
    * - DR-25
      - Three duplicate ACKs back to back, or an order started as an ACK of
        the same session ends, read the IP ID regfile in the write-back
@@ -278,6 +303,18 @@ fail, and does.
        control-slot frame while ``tmpl_ready`` is low.
      - ``dv/unit/conn_mgr`` rebuild under a frame (failed before the fix),
        ``a_syn_build_idle``, ``simultaneous_open``
+   * - DR-28
+     - A session holds 63 pages and a host write lengthens a message type
+       from one page to four. A start in the next cycle reads the new
+       length with the ready bit judged on the old one, and its commit
+       takes the list past the 64-page cap.
+     - low
+     - A type's ready bit is held low in the cycle after a write that
+       changes its length, so that start is REFUSED. ``a_start_page_cap``
+       checks every accepted start against the cap.
+     - ``dv/unit/tx_spec`` length write with starts one to three cycles
+       later at 61 to 63 pages (failed before the fix), ``ready_per_type``,
+       ``page_limits``
    * - DR-29
      - The changed documents disagreed with each other: the parameter
        queue text ran into the frame bus text, two places still spoke of
