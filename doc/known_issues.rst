@@ -13,53 +13,64 @@ Every unit testbench and every top-level test passes.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
-handshake. The same check on the RTL in Icarus (``make reset-x``) passes,
-and failed before the change. ``e2e_basic`` on the netlist in the
-Verilator harness has not run.
+handshake. The same check on the RTL in Icarus (``make reset-x``, run by
+CI) passes, and failed before the change. ``e2e_basic`` on the netlist in
+the Verilator harness has not run, because the harness build on the
+full-size netlist did not finish.
 
 Targets not yet met or not measured
 -----------------------------------
 
-* Layout has been run on ``mtoe_rx_parse`` alone at full size, which
-  passes at both corners (README). ``mtoe_rx_lookup`` at full size was
-  still routing, and the other units have not been taken through layout.
-  Until they have, 333 MHz is only estimated for them by ``make synth``,
-  before placement.
-* The design is far larger than planned: 271,887 cells (33,851 flops)
-  and 51 macros at full size (``make synth``), against an estimate of
-  about 100,000 cells and 40 macros.
-* The start cycle still carries a long path from ``s_start_session``
-  through the length-table select and the payload-length compare into the
-  late-field fold terms of ``mtoe_tx_spec_stage``. A quick Yosys count in
-  generic gates gives 41 levels, down from 49. A fold can never fire in a
-  start cycle, so the path is false, but it has not been cut in the RTL or
-  declared in the SDC, and it has not been timed on ASAP7.
-* Before the clock tree, input ports that feed a flop directly show
-  negative hold slack, because the minimum input delay is zero. In the
-  routed ``mtoe_rx_parse`` the flow's hold repair fixed this at both
-  corners. The other units have not been routed yet.
-* Yosys's FSM extraction is switched off in the flow, because it does not
-  finish on the session select in ``mtoe_rx_deliver``.
-
+* The design is still larger than planned. ``make synth`` at full size
+  gives the figures in the README, against an estimate of about 100,000
+  cells and 40 macros. The rest sits mainly in ``mtoe_tx_spec`` (the
+  per-type readiness compares, 128 window and page compares of every
+  session every cycle, and the beat staging flops), ``mtoe_rx_tcp`` (the
+  published SND.UNA, send limit, RCV.NXT and receive edge of every
+  session, which the arbiter, the buffer's reclaim pick, the timers and
+  readiness read for every session in one cycle), ``mtoe_rtx_buf`` (the
+  32 data macros), ``mtoe_tx_frame`` and ``mtoe_rx_deliver`` (its
+  predictions stay in flops, because two writes and a read with a bypass
+  meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
+  compares, as planned.
+* Layout has been run unit by unit (``make pnr``). ``mtoe_rx_parse``,
+  ``mtoe_conn_mgr`` and ``mtoe_stats`` pass at full size (README). The
+  first attempt at ``mtoe_regs`` stopped in clock-tree synthesis with
+  RSZ-0060, because hold repair ran out of buffers: its AXI4-Lite inputs
+  fan out to about a thousand flops, and the minimum input delay of zero
+  puts every one of them in hold violation. Registering the write channel
+  once at the port would leave one repair per input bit, and that has not
+  been done. The other units have not been routed, so 333 MHz is only
+  estimated for them by ``make synth``, before placement.
+* The start cycle still carries long paths from ``s_start_session``
+  through the 128:1 length-table read into the overlay entry write and the
+  beat sum of ``mtoe_tx_spec_stage`` (44 and 42 levels in a quick Yosys
+  count in generic gates). Beat 0 is taken in the start cycle, so these
+  are real paths. They have not been timed on ASAP7 after placement.
+* Start to wire is 2 cycles on an idle link only. Behind a frame in flight
+  it is 4 to 5 cycles (``start_behind``), because a beat presented on
+  AXI4-Stream cannot change, so the cut beat takes one MAC beat slot (2 or
+  3 cycles at 10 Gb/s) before the order's beat 0. The frame engine already
+  presents the cut beat in the earliest cycle the stream allows.
 * The loss-recovery target (2 cycles from the third duplicate ACK) is
   measured inside the engine, from the session engine's FAST request to
-  beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 cycles
-  from the last beat of the third duplicate ACK, because the parser and
-  the session engine come first (``loss_recovery``). A retransmission after
-  a partial ACK took 27 cycles at the ports, and no target is set for it.
-* The CI run time is not measured on an idle machine. On the shared
-  machine ``make coverage`` took 13.6 to 27 min and ``make test`` 11.3
-  to 25 min, mostly compiling ``mtoe_tb``, against ten minutes for
-  coverage.
+  beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
+  cycles from the last beat of the third duplicate ACK, because the parser
+  and the session engine come first (``loss_recovery``).
+* The CI run aims at half an hour. ``.ci/run`` on this 8-core machine took
+  the time given in ``doc/verification.rst``, most of it compiling
+  ``mtoe_tb`` twice (plain and with coverage) and the mutant copies.
 * The fuzz target of 200,000 frames is met on seed 1 only. ``make -C
-  dv/tb fuzz-long`` (every fuzz seed of the list, outside CI) stops on
-  seed 2 at frames 102,080 to 102,082. An exact peer RST for session 2
-  starts to enter four cycles after an order of that session starts. The
-  model ends the order STATE, but the engine sends the frame good and
-  reports SENT. The interface specification now gives that delay (eight or
-  nine cycles from the RST's last beat, under Deadline), and by it the
-  order is SENT, so the model still has to be aligned with the rule. CI
-  runs two seeds of 15,000 frames, which pass.
+  dv/tb fuzz-long`` stops on seed 2 at frames 102,080 to 102,082: an exact
+  peer RST for session 2 starts to enter four cycles after an order of that
+  session starts. The model ends the order STATE, and the engine reports
+  SENT. The interface specification now gives the delay from a segment's
+  last beat to the state seen at the checksum request (eight or nine
+  cycles, under Deadline), and by that rule the order is SENT, so the
+  model has to be aligned with it. CI runs two seeds of 15,000 frames,
+  which pass.
+* Yosys's FSM extraction is switched off in the flow, because it does not
+  finish on the session select in ``mtoe_rx_deliver``.
 
 Formal proofs not complete
 --------------------------
@@ -124,9 +135,20 @@ missed because no passing test drives their flow.
 * ``c_phase_t7``: no test runs the MAC model with ``pacing`` 0, so the
   deadline at t+7 with the MAC ready in every cycle is not reached.
 
+Mutants
+-------
+
+Of the 30 mutants in ``dv/mutants/mutants.tsv``, two are waived in the
+table with their reasons: M07, whose fault gives the line its own text,
+and M17, which changes only a reset value that no output can see. Neither
+was shown equivalent with eqy.
+
 Features not yet built
 ----------------------
 
+* Out-of-order segments are not kept (by design, see the receive path in
+  ``doc/architecture.rst``), SACK, IPv6 and the other items the
+  requirements list as later work.
 
 Weaknesses
 ----------
@@ -143,12 +165,18 @@ Weaknesses
   orders are served one frame per hold.
 * A window probe built just before the peer reopens its window is still
   sent, about 50 cycles after the reopening. It is a harmless duplicate
-  ACK, but it is not needed.
-* The template unit keeps the per-session header parameters in about
-  7,700 flops rather than in the template RAM's spare words.
-* ``CAPS`` reports the page count as 2 to the power ``PAGE_W``.
-* ``mtoe_tx_frame`` has a ``tcp_snd_lim`` input that only its bound checker
-  reads.
+  ACK, but it is not needed. ``wnd_blocked`` can also be wrong for one
+  cycle after a message length write, which only moves a window probe.
+* An ACK that arrives just after the RTO expiry that reaches the retry
+  limit has been handed to the session engine does not stop the abort.
+  The keepalive limit has a guard bit for the same race, the RTO limit
+  does not.
+* The keepalive abort comes at the expiry after ``RETRY`` unanswered
+  probes, one later than the RTO's, which aborts at the ``RETRY``-th
+  expiry. The register description states it.
+* A BUILD command in SYN-SENT is checked against frames of the session
+  only when it starts, so a SYN retransmission granted during that build
+  could read a slot being written. The SYN-ACK rebuild is not affected.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

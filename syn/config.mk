@@ -82,7 +82,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION  ?= 40
+# The template RAM's two fakeram7_2048x39 macros are 166.6 um tall, more
+# than the side of a core at 40 % utilisation of that unit, so it gets a
+# lower figure.
+MTOE_UTILIZATION_tx_tmpl = 20
+export CORE_UTILIZATION  ?= $(or $(MTOE_UTILIZATION_$(MTOE_UNIT)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export MACRO_PLACE_HALO   = 2 2
