@@ -33,10 +33,11 @@ fakeram and fakeregfile macros.
 
 ## Build and test
 
-The test command, also run by `.ci/run`:
+The test command, run by `.ci/run` after it installs the Debian packages
+it needs:
 
 ```
-make lint test elab coverage
+make lint test elab coverage reset-x formal mutants
 ```
 
 `lint` runs Verilator `-Wall` and slang on the behavioural and the
@@ -47,7 +48,13 @@ directions' pcap files), `PAR` at a time. `elab` reads the whole design
 into Yosys and fails on any latch, loop, undriven or multiply driven net.
 `coverage` runs the same list built with line coverage and the cover
 points, and fails below 90 % of the RTL's lines or branches or on a missed
-cover point, unless the miss stands in `doc/known_issues.rst`.
+cover point, unless the miss stands in `doc/known_issues.rst`. `reset-x`
+checks in Icarus that every control output is known after a reset from
+unknown state. `formal` runs the SymbiYosys proofs in `dv/formal/` at 2
+sessions and 8 pages and prints one line per proof. `mutants` plants each
+fault of `dv/mutants/mutants.tsv` (deliberate test bugs, drawn once by
+`dv/mutants/draw.py`) in its own copy of the tree and runs its named test,
+which must fail.
 
 Outside CI: `make model` runs the two Murphi models with rumur, and
 `make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test. The layout
@@ -106,10 +113,20 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
 - Transmit arbiter with the class order, cuts, cut-once and the fairness
   hold behind continuous orders (`tx_ctrl`, `tx_fair`, `start_behind`,
   `starve_guard`).
-- Active open with MSS, window scale and timestamps, close through
-  TIME-WAIT and abort (`conn_mgr`, `e2e_basic`, `dr13_options`,
-  `multi_session` over all 32 sessions).
-- AXI4-Lite registers, session readback, counters with the 64-bit latch,
+- Active open with MSS, window scale and timestamps, simultaneous open
+  with a SYN-ACK carrying the options agreed with the peer's SYN, close
+  through TIME-WAIT (restarted by a repeated FIN) and abort, and the
+  keepalive limit (`conn_mgr`, `e2e_basic`, `dr13_options`,
+  `simultaneous_open`, `time_wait_fin`, `fin_wait_2_data`,
+  `keepalive_abort`, `multi_session` over all 32 sessions).
+- Readiness per session and message type, so a short message such as a
+  cancel can start while a longer type is refused by the page cap or the
+  peer's window (`tx_spec`, `ready_per_type`).
+- RFC 5961 answers to old ACKs and a FIN that is held to the receive
+  window (`old_ack`, `fin_edge`), and host window changes under traffic
+  with the right edge never moving left (`window_change`).
+- AXI4-Lite registers, session readback, counters in a regfile with the
+  64-bit latch, parameter writes held while the template queue is full,
   and the exception stream with drop counting (`regs`, `host_misc`).
 - Reset in mid-traffic on every interface (`reset_traffic`).
 
