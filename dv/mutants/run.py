@@ -101,6 +101,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--test", help="run the mutants against this test instead of their own")
     args = parser.parse_args()
+    # Each mutant's make runs inside its copy, so a relative path would point elsewhere
+    args.build = os.path.abspath(args.build)
 
     rows = [r for r in read_table() if not args.only or r["id"] in args.only.split(",")]
     if args.test:
