@@ -669,6 +669,25 @@ module tb;
     cfg_retry_limit = 8'(RETRY);
     expect_quiet(50, "keepalive count");
 
+    // LONG_STOP acts on its own session only. Session 24 never ran a
+    // keepalive, so once its window opens again it has no long timer,
+    // while session 25 keeps the keepalive it had.
+    tcmd(23, `MTOE_TCMD_KEEPALIVE);
+    step(10);
+    align();
+    rnd = m_ts;
+    tcmd(25, `MTOE_TCMD_KEEPALIVE);
+    tcmd(23, `MTOE_TCMD_LONG_STOP);
+    align();
+    t0 = m_now;
+    wnd_blocked[24] = 1'b1;
+    expect_tev(25, `MTOE_TEV_KEEPALIVE, rnd + KEEPALIVE, 1, 0, "keepalive beside a long stop");
+    expect_tev(24, `MTOE_TEV_KEEPALIVE, t0 + RTO_INIT, 0, 0, "probe without keepalive");
+    wnd_blocked[24] = 1'b0;
+    expect_quiet(KEEPALIVE * TS_DIV * TICK_DIV + RTO_INIT * TICK_DIV + 200,
+                 "window open without keepalive");
+    for (int s = 23; s <= 25; s++) tcmd(s, `MTOE_TCMD_CLEAR);
+
     // Rearm a timer whose old deadline is long past, at every phase of the
     // scanner; the old deadline must never fire the new arming
     for (int k = 0; k < 2 * SESSIONS; k++) begin
