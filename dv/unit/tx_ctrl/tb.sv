@@ -441,8 +441,11 @@ module tb;
     endcase
   end
 
+  // A frame cut by a reset never ends, so the MAC drops it
   always @(posedge clk) begin
-    if (!rst && tvalid) begin
+    if (rst) begin
+      presented = 0;
+    end else if (tvalid) begin
       if (!presented) begin
         presented = 1;
         present_cycle = cycle;
@@ -463,6 +466,26 @@ module tb;
           rx_q.push_back(rx_cur);
           presented = 0;
         end
+      end
+    end
+  end
+
+  // TS.Recent is read only for a frame asked for since reset, and never
+  // from the second cycle of reset on
+  logic [SESSIONS-1:0] asked = '0;
+  logic rst_before = 1'b0;
+
+  always @(posedge clk) begin
+    rst_before <= rst;
+    if (rst) begin
+      asked <= '0;
+      if (rst_before && ts_rd_valid) error("TS.Recent read in reset");
+    end else begin
+      if (ord_req) asked[ord_session] <= 1'b1;
+      if (fs_valid && fs_ready) asked[fs_session] <= 1'b1;
+      if (ts_rd_valid && !asked[ts_rd_session] && !(ord_req && ord_session == ts_rd_session)
+          && !(fs_valid && fs_ready && fs_session == ts_rd_session)) begin
+        error($sformatf("TS.Recent of s%0d read with no frame of it since reset", ts_rd_session));
       end
     end
   end
@@ -1247,6 +1270,57 @@ module tb;
     end
   endtask
 
+  // Reset while an order of session c is on the wire, then OPEN and an
+  // order of session s in the first cycle after reset. The order belongs to
+  // the new connection (SEQ at the ISN, IP ID 0) and leaves at once.
+  task automatic order_after_reset(int c, int s, int t, string what);
+    bytes_t exp;
+    Frame f;
+    int beats = 0;
+    logic [31:0] isn = 32'h6000_0000 + 32'(s * 5);
+
+    mac_mode = MODE_FULL;
+    launch_order(c, 3, 0, int'(cycle));
+    while (beats < 10) begin
+      if (tvalid && tready) beats++;
+      @(negedge clk);
+    end
+    rst = 1;
+    @(negedge clk);
+    repeat (3) begin
+      if (tvalid) error({what, ": frame still presented in reset"});
+      @(negedge clk);
+    end
+    rst = 0;
+    if (rx_q.size() != 0) error({what, ": the cut frame ended"});
+    rx_q.delete();
+
+    m_snd_nxt[s] = isn;
+    m_ip_id[s] = 0;
+    m_fin_sent[s] = 0;
+    st_snd_una[s] = isn;
+    st_snd_lim[s] = isn + 32'd100000;
+    open_valid = 1;
+    open_session = SESSION_W'(s);
+    open_isn = isn;
+    launch_order(s, t, 0, int'(cycle));
+    open_valid = 0;
+    exp = expect_order(s, t, isn, ord_pay);
+    get_frame(f);
+    compare(f, exp, what);
+    if (f.first_cycle != ord_req_cycle + 2) begin
+      error($sformatf("%s: beat 0 at +%0d cycles, expected +2", what, f.first_cycle - ord_req_cycle
+            ));
+    end
+    m_snd_nxt[s] += ord_pay.size();
+    m_ip_id[s]++;
+    tick(2);
+    if (frame_snd_nxt[s*32+:32] !== m_snd_nxt[s]) begin
+      error($sformatf("%s: SND.NXT %08x, expected %08x", what, frame_snd_nxt[s*32+:32],
+                      m_snd_nxt[s]));
+    end
+  endtask
+
   // Main sequence
   initial begin
     for (int s = 0; s < SESSIONS; s++) begin
@@ -1410,6 +1484,13 @@ module tb;
       mac_mode = mode;
       pin_release(1, 2, 0, $sformatf("m%0d pin release", mode));
     end
+
+    order_after_reset(1, 0, 2, "order in the first cycle after reset");
+
+    // Session 2 reconnects after the reset and stamps TS.Recent again
+    tmpl_ready[2] = 1'b0;
+    connect(2);
+    check_order(2, 1, 1, "s2 order after reset");
 
     tick(20);
     if (rx_q.size() != 0) error($sformatf("%0d unexpected frames", rx_q.size()));
