@@ -929,6 +929,40 @@ separate, so the top-level test uses a bound of 16 cycles. Retransmissions
 after a partial ACK, or behind another frame, are printed but not held to
 the bound.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one RTL line
+each, drawn once with ``shuf`` by ``dv/mutants/draw.py`` after the area
+changes had landed. The draw spreads the lines over the units in
+proportion to their drawable lines, 15 in control logic (conditions,
+compares, handshakes and enables) and 15 in datapath, and picks each
+line's fault from a fixed list of operators: invert a condition, swap a
+compare, drop a term, stuck enable, swap an arithmetic or bitwise operator
+and off by one on a constant. Faults inside a bit select or a replication
+count are not drawn, because they only change a width. Rows are only ever
+added. A later draw skips lines already in the table and faults that
+leave the line as it was.
+
+``make mutants`` (``dv/mutants/run.py``) copies the tree once per mutant,
+plants the fault on the nearest line that still holds the old text, runs
+the row's named test in that copy and expects it to fail. A build error or
+a wall-clock time-out is not a kill, while the testbench's own cycle
+watchdog is. A row whose old text is gone, a build error, a time-out or a
+survivor without a waiver fails the target, and at most two rows may
+carry a waiver.
+
+Every named test is a unit testbench. On the first run 26 mutants were
+killed. Two survivors got new tests: M25 (a LONG_STOP turning the
+keepalive service on for every other session) is caught by a timers case
+with a session that never had a keepalive, and M28 (the frame engine's
+header pipeline starting a bogus stage out of reset) by a ``tx_ctrl``
+monitor that allows no TS.Recent read in reset and a frame sent in the
+first cycle after a reset in mid-traffic. The other two are waived in the
+table: M07, whose stuck-enable fault gives the line its own text, and M17,
+which changes only the reset value of a register that every command loads
+in the cycle it is first used.
+
 Running
 -------
 
@@ -948,8 +982,7 @@ testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
 Status
 ------
 
-The tests marked ``fail`` in the list fail against the current RTL, each
-for the reason given in the known issues, and every other test passes.
+Every test in the list passes, and none is marked ``fail``.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
