@@ -856,102 +856,102 @@ differ a little from a flat synthesis of the same RTL.
      - Area (um2)
      - Worst setup slack at WC (levels)
    * - ``mtoe_conn_mgr``
-     - 2,553
-     - 307
+     - 3,124
+     - 372
      - 0
-     - 311
-     - +1816 ps (13)
+     - 388
+     - +1,827 ps (14)
    * - ``mtoe_exc``
-     - 10,160
-     - 1,870
-     - 0
-     - 1,400
-     - +2143 ps (6)
+     - 5,151
+     - 645
+     - 1
+     - 919
+     - +1,988 ps (9)
    * - ``mtoe_regs``
-     - 6,426
+     - 6,404
      - 1,035
      - 0
-     - 874
-     - +1626 ps (18)
+     - 868
+     - +1,614 ps (19)
    * - ``mtoe_rtx_buf``
-     - 34,546
+     - 34,643
      - 2,405
      - 35
      - 98,500
-     - +971 ps (35)
+     - +863 ps (35)
    * - ``mtoe_rx_deliver``
-     - 24,335
-     - 3,161
+     - 22,315
+     - 3,165
      - 0
-     - 3,140
-     - +1820 ps (23)
+     - 2,890
+     - +1,685 ps (14)
    * - ``mtoe_rx_lookup``
-     - 21,239
+     - 23,717
      - 3,236
      - 0
-     - 3,360
-     - +1441 ps (21)
+     - 3,460
+     - +1,325 ps (22)
    * - ``mtoe_rx_parse``
-     - 9,153
+     - 8,979
      - 1,009
      - 0
-     - 1,160
-     - +1338 ps (25)
+     - 1,150
+     - +1,239 ps (25)
    * - ``mtoe_rx_tcp``
-     - 44,400
-     - 9,695
-     - 2
-     - 9,700
-     - +1611 ps (28)
+     - 35,312
+     - 7,561
+     - 4
+     - 8,490
+     - +1,450 ps (29)
    * - ``mtoe_stats``
-     - 3,594
+     - 3,633
      - 501
      - 1
-     - 773
-     - +1582 ps (19)
+     - 772
+     - +1,634 ps (21)
    * - ``mtoe_timers``
-     - 18,680
+     - 18,103
      - 1,861
      - 8
-     - 2,950
-     - +1232 ps (27)
+     - 2,900
+     - +1,333 ps (24)
    * - ``mtoe_tx_arb``
-     - 7,641
-     - 605
+     - 8,596
+     - 670
      - 1
-     - 1,010
-     - +993 ps (34)
+     - 1,090
+     - +1,014 ps (32)
    * - ``mtoe_tx_frame``
-     - 32,024
-     - 2,421
+     - 29,555
+     - 2,389
      - 1
-     - 3,680
-     - +812 ps (37)
+     - 3,470
+     - +906 ps (34)
    * - ``mtoe_tx_spec``
-     - 49,981
-     - 4,532
+     - 49,555
+     - 4,596
      - 1
      - 6,330
-     - +909 ps (40)
+     - +829 ps (36)
    * - ``mtoe_tx_tmpl``
-     - 7,155
+     - 7,178
      - 1,213
      - 2
      - 7,690
-     - +895 ps (36)
+     - +808 ps (35)
    * - Total
-     - 271,887
-     - 33,851
-     - 51
-     - 140,878
+     - 256,266
+     - 30,658
+     - 54
+     - 138,917
      -
 
 The slack is for the worst path that ends in the unit, and the levels
 count the cells on it. Most transmit units end their worst path at the
-``s_start_session`` input, whose 600 ps input budget leaves the unit about
-2.4 ns for up to 40 levels. ``mtoe_rx_tcp`` (44,400 cells) and
-``mtoe_tx_spec`` (49,981 cells) are over the 40,000-cell limit, so
-``make pnr`` runs them at the reduced size.
+``s_start_type`` input, whose 600 ps input budget leaves the unit about
+2.4 ns for up to 36 levels. ``mtoe_tx_spec`` (49,555 cells) is over the
+40,000-cell limit, so ``make pnr`` runs it at the reduced size, and
+``mtoe_rx_tcp`` is run there too.
 
 ``make pnr`` takes the units listed in ``PNR_UNITS`` through placement,
 clock tree, routing and the flow's repairs with ``NUM_CORES=3``, then reads

@@ -34,14 +34,17 @@ Targets not yet met or not measured
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
 * Layout has been run unit by unit (``make pnr``). ``mtoe_rx_parse``,
-  ``mtoe_conn_mgr`` and ``mtoe_stats`` pass at full size (README). The
-  first attempt at ``mtoe_regs`` stopped in clock-tree synthesis with
-  RSZ-0060, because hold repair ran out of buffers: its AXI4-Lite inputs
-  fan out to about a thousand flops, and the minimum input delay of zero
-  puts every one of them in hold violation. Registering the write channel
-  once at the port would leave one repair per input bit, and that has not
-  been done. The other units have not been routed, so 333 MHz is only
-  estimated for them by ``make synth``, before placement.
+  ``mtoe_conn_mgr`` and ``mtoe_stats`` pass at full size (README).
+  ``mtoe_regs``, ``mtoe_timers`` and ``mtoe_tx_tmpl`` stop in clock-tree
+  synthesis with RSZ-0060, because hold repair runs out of buffers. Their
+  inputs fan out to hundreds of flops, and the minimum input delay of
+  zero puts every such flop in hold violation before the clock tree. For
+  ``mtoe_tx_tmpl`` this was the second attempt: the first stopped in
+  floorplan because its 166.6 um tall RAM macros did not fit a core at 40 %
+  utilisation, which is now 20 % for that unit. Registering the wide input
+  buses once at the unit's ports would leave one repair per input bit, and
+  that has not been done. The other units have not been routed, so 333 MHz
+  is only estimated for them by ``make synth``, before placement.
 * The start cycle still carries long paths from ``s_start_session``
   through the 128:1 length-table read into the overlay entry write and the
   beat sum of ``mtoe_tx_spec_stage`` (44 and 42 levels in a quick Yosys

@@ -138,36 +138,56 @@ unless the row names another target.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Start to wire, idle link | at most 2 cycles | 2 cycles | `e2e_basic`, `late_sweep`, `tx_fair` |
-| Start to wire behind a control frame or retransmission | none set | 3 to 5 cycles | `start_behind`, `tx_fair` |
+| Start to wire behind a control frame or retransmission | none set | 4 to 5 cycles (`doc/known_issues.rst`) | `start_behind`, `tx_fair` |
 | Late fields | up to 10 cycles after start, correct checksum, no underrun at 10 Gb/s | correct for fields at t to t+10 in every pacing phase | `late_sweep` |
 | Receive rate | back-to-back minimum frames at 10 Gb/s, zero drops | 1,500 frames on one session, zero drops | `rx_b2b` |
 | Receive latency | at most 4 cycles | 3 cycles | `rx_latency` |
-| Fuzzed input | 200,000 frames, no divergence | 200,000 frames on seed 1, no divergence | `make -C dv/tb fuzz-long` |
-| Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
-| Clock, before placement | 333 MHz on ASAP7 | +812 ps setup slack at WC, +1,497 ps at BC (271,887 cells, 51 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | `mtoe_rx_parse` at full size: +901 ps setup and +58 ps hold at WC, +1,369 ps setup and +13 ps hold at BC, 0 DRC, 0 unrouted nets. Other units not yet routed | `make pnr UNIT=rx_parse` |
-| Control outputs after reset from X | all known | `m_strat_tlast` and `m_strat_tuser` unknown until the first strategy beat (`doc/known_issues.rst`) | `make gate` |
-| Coverage | 90 % of lines and of branches, every cover point | 99.1 % of lines, 98.2 % of branches, 83 of 99 cover points | `make coverage` |
+| Fuzzed input | 200,000 frames, no divergence | seed 1 passes 200,000 frames; seed 2 diverges at frame 102,080, where the model has still to follow the RST timing rule (`doc/known_issues.rst`) | `make -C dv/tb fuzz-long` |
+| Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
+| Clock, before placement | 333 MHz on ASAP7 | +808 ps setup slack at WC, +1,521 ps at BC (256,266 cells, 30,658 flops, 54 macros) | `make synth` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr` and `mtoe_stats` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
+| Control outputs after reset from X | all known | all known on the RTL in Icarus; the netlist not rerun since the fix | `make reset-x`, `make gate` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.2 % of lines, 98.3 % of branches, 83 of 99 cover points (the 16 misses are listed) | `make coverage` |
+| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 6 proofs pass, 4 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
+| Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
 
-Synthesis by unit at full size (`make synth`), before placement:
+Synthesis by unit at full size (`make synth`), before placement, with
+each unit's worst register or input path at the slow corner:
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
 |---|---|---|---|---|---|
-| `mtoe_conn_mgr` | 2,553 | 307 | 0 | 311 | +1816 ps (13) |
-| `mtoe_exc` | 10,160 | 1,870 | 0 | 1,400 | +2143 ps (6) |
-| `mtoe_regs` | 6,426 | 1,035 | 0 | 874 | +1626 ps (18) |
-| `mtoe_rtx_buf` | 34,546 | 2,405 | 35 | 98,500 | +971 ps (35) |
-| `mtoe_rx_deliver` | 24,335 | 3,161 | 0 | 3,140 | +1820 ps (23) |
-| `mtoe_rx_lookup` | 21,239 | 3,236 | 0 | 3,360 | +1441 ps (21) |
-| `mtoe_rx_parse` | 9,153 | 1,009 | 0 | 1,160 | +1338 ps (25) |
-| `mtoe_rx_tcp` | 44,400 | 9,695 | 2 | 9,700 | +1611 ps (28) |
-| `mtoe_stats` | 3,594 | 501 | 1 | 773 | +1582 ps (19) |
-| `mtoe_timers` | 18,680 | 1,861 | 8 | 2,950 | +1232 ps (27) |
-| `mtoe_tx_arb` | 7,641 | 605 | 1 | 1,010 | +993 ps (34) |
-| `mtoe_tx_frame` | 32,024 | 2,421 | 1 | 3,680 | +812 ps (37) |
-| `mtoe_tx_spec` | 49,981 | 4,532 | 1 | 6,330 | +909 ps (40) |
-| `mtoe_tx_tmpl` | 7,155 | 1,213 | 2 | 7,690 | +895 ps (36) |
-| Total | 271,887 | 33,851 | 51 | 140,878 | |
+| `mtoe_conn_mgr` | 3,124 | 372 | 0 | 388 | +1,827 ps (14) |
+| `mtoe_exc` | 5,151 | 645 | 1 | 919 | +1,988 ps (9) |
+| `mtoe_regs` | 6,404 | 1,035 | 0 | 868 | +1,614 ps (19) |
+| `mtoe_rtx_buf` | 34,643 | 2,405 | 35 | 98,500 | +863 ps (35) |
+| `mtoe_rx_deliver` | 22,315 | 3,165 | 0 | 2,890 | +1,685 ps (14) |
+| `mtoe_rx_lookup` | 23,717 | 3,236 | 0 | 3,460 | +1,325 ps (22) |
+| `mtoe_rx_parse` | 8,979 | 1,009 | 0 | 1,150 | +1,239 ps (25) |
+| `mtoe_rx_tcp` | 35,312 | 7,561 | 4 | 8,490 | +1,450 ps (29) |
+| `mtoe_stats` | 3,633 | 501 | 1 | 772 | +1,634 ps (21) |
+| `mtoe_timers` | 18,103 | 1,861 | 8 | 2,900 | +1,333 ps (24) |
+| `mtoe_tx_arb` | 8,596 | 670 | 1 | 1,090 | +1,014 ps (32) |
+| `mtoe_tx_frame` | 29,555 | 2,389 | 1 | 3,470 | +906 ps (34) |
+| `mtoe_tx_spec` | 49,555 | 4,596 | 1 | 6,330 | +829 ps (36) |
+| `mtoe_tx_tmpl` | 7,178 | 1,213 | 2 | 7,690 | +808 ps (35) |
+| Total | 256,266 | 30,658 | 54 | 138,917 | |
+
+This synthesis ran before the keepalive limit and the last review fixes
+were merged, which change a few small blocks, and the reduced size (8
+sessions, 256 pages) was not synthesized again. Before the area work the
+same target gave 340,601 cells, about 46,000
+flops and 45 macros. The largest units are the speculative controller
+(per-type readiness and beat staging), the session engine, the buffer
+(its 32 data macros) and the frame engine; the reasons are in
+`doc/known_issues.rst`.
+
+Layout by unit (`make pnr UNIT=name`), at full size:
+
+| Unit | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted |
+|---|---|---|---|---|---|---|
+| `mtoe_rx_parse` | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
+| `mtoe_conn_mgr` | 2,535 | 0 | +1,160 / +1,510 ps | +17 / +4 ps | 0 | 0 |
+| `mtoe_stats` | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
