@@ -60,9 +60,6 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
-* The CI run aims at half an hour. ``.ci/run`` on this 8-core machine took
-  the time given in ``doc/verification.rst``, most of it compiling
-  ``mtoe_tb`` twice (plain and with coverage) and the mutant copies.
 * The fuzz target of 200,000 frames is met on seed 1 only. ``make -C
   dv/tb fuzz-long`` stops on seed 2 at frames 102,080 to 102,082: an exact
   peer RST for session 2 starts to enter four cycles after an order of that

@@ -805,18 +805,13 @@ and the MAC ready in every cycle.
 Run time
 ~~~~~~~~
 
-On the shared 8-core machine, with other builds keeping the load near
-25, ``make coverage`` took 27 min from a clean build with ``PAR=2
-JOBS=2`` (21 CPU minutes), of which 25 min was the coverage build of
-``mtoe_tb``, and ``make test`` took 25 min (16 CPU minutes, 13 min of it
-the build of ``mtoe_tb``). In the last run, with both targets side by side
-after RTL changes, ``make coverage`` took 13.6 min (``PAR=3``, 11.4 min of
-it the coverage build of ``mtoe_tb``) and ``make test`` 11.3 min. With
-every testbench already built, the simulations and the report of ``make
-coverage`` took 2 min with ``PAR=3``. Nearly all of the time is C++ compilation. The
-ten-minute aim for ``make coverage`` and the half hour for the whole CI
-run have not been timed on an idle machine, and ``.ci/run`` itself has not
-been run.
+``.ci/run`` on a clean clone, on this 8-core machine with one layout run
+(two cores) going beside it, took 14.2 min from the package install to
+the last mutant, with ``PAR=4 JOBS=2``: lint, ``make test`` (51 rows) and
+elab in about 5 min, ``make coverage`` (every row rebuilt with coverage)
+in about 5 min, then ``reset-x``, ``make formal`` and ``make mutants`` (30
+tree copies, four at a time). Nearly all of the time is C++ compilation
+of the Verilator models.
 
 Measured targets
 ----------------
