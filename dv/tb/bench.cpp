@@ -110,6 +110,7 @@ void Bench::tick() {
     if (top->m_result_valid) fail("reset: m_result_valid high");
     if (top->m_strat_tvalid) fail("reset: strategy beat after the first reset cycle");
   } else {
+    if (reset_cycles_ > 0) reset_end_cycle_ = cycle;
     reset_cycles_ = 0;
     mac_rx.sample(top.get(), cycle);
     mac_tx.sample(top.get(), cycle);
@@ -195,8 +196,19 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
     pcap.write(entered.first_cycle * 3, entered.frame.bytes);
   }
   uint32_t una_before[kSessions];
-  for (int s = 0; s < kSessions; s++) una_before[s] = model.sessions[s].snd_una;
+  uint32_t limit_before[kSessions];
+  for (int s = 0; s < kSessions; s++) {
+    una_before[s] = model.sessions[s].snd_una;
+    limit_before[s] = model.sessions[s].snd_limit();
+  }
   RxOutcome out = model.receive(entered.frame.bytes, entered.frame.bad);
+  // Events are taken in even cycles, so the change lands 8 or 9 cycles after the last beat
+  if (out.session >= 0 && (out.state_after != out.state_before ||
+                           model.sessions[out.session].snd_limit() != limit_before[out.session])) {
+    uint64_t last = entered.last_cycle;
+    int64_t from = (int64_t)(last + 8 + ((last - reset_end_cycle_) & 1));
+    model.publish(out.session, from, out.state_before, limit_before[out.session]);
+  }
   if (out.session >= 0 && model.sessions[out.session].snd_una != una_before[out.session]) {
     old_snd_una_[out.session] = una_before[out.session];
     snd_una_moved_[out.session] = entered.last_cycle;

@@ -189,6 +189,7 @@ class Bench {
   bool ack_seen_[model::kSessions] = {};
   int32_t last_ip_id_[model::kSessions];
   int reset_cycles_ = 0;
+  uint64_t reset_end_cycle_ = 0;
   uint32_t last_tsval_[model::kSessions] = {};
   uint32_t old_snd_una_[model::kSessions] = {};
   uint64_t snd_una_moved_[model::kSessions] = {};

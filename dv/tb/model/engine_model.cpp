@@ -76,6 +76,7 @@ int EngineModel::open(int s) {
   m.snd_wnd = 0;
   m.max_snd_wnd = 0;
   m.ip_id = 0;
+  m.replaced.clear();
   m.templates_built = false;
   m.fin_sent = false;
   m.close_requested = false;
@@ -605,6 +606,12 @@ OrderOutcome EngineModel::refused_or_launch(const OrderRecord& order, bool* refu
   return out;
 }
 
+void EngineModel::publish(int s, int64_t from, int state_before, uint32_t limit_before) {
+  SessionModel& m = sessions[s];
+  while (!m.replaced.empty() && m.replaced.front().from + 4096 < from) m.replaced.pop_front();
+  m.replaced.push_back({from, state_before, limit_before});
+}
+
 OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle, bool apply) {
   OrderOutcome out;
   SessionModel& m = sessions[order.session];
@@ -616,6 +623,17 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
   bool commit_seen = order.commit_cycle >= 0;
   bool abort_seen = order.abort_cycle >= 0;
   bool commit_first = commit_seen && (!abort_seen || order.commit_cycle < order.abort_cycle);
+
+  // State and send limit as published in the cycle the MAC accepts beat 5
+  int seen_state = m.state;
+  uint32_t seen_limit = m.snd_limit();
+  for (const Replaced& change : m.replaced) {
+    if (change.from <= beat5_cycle) continue;
+    seen_state = change.state;
+    seen_limit = change.limit;
+    break;
+  }
+  bool seen_order_state = seen_state == kEstablished || seen_state == kCloseWait;
   bool abort_first = abort_seen && !commit_first;
   int64_t deadline = beat5_cycle + 1;
 
@@ -646,9 +664,9 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
         out.fold_uncertain = true;
     if (!payload_in)
       out.result = kDeadline;
-    else if (!m.order_state())
+    else if (!seen_order_state)
       out.result = kStateResult;
-    else if (seq_gt(m.snd_nxt + length, m.snd_limit()))
+    else if (seq_gt(m.snd_nxt + length, seen_limit))
       out.result = kWindow;
     else
       out.result = kSent;
@@ -691,6 +709,8 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
     m.committed.insert(m.committed.end(), out.payload.begin(), out.payload.end());
     m.snd_nxt += length;
     m.ip_id++;
+    // A segment the order did not see has closed the session and returns the new one too
+    if (m.state == kClosed) m.segments.clear();
   }
   return out;
 }

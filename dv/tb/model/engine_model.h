@@ -135,6 +135,13 @@ struct RxOutcome {
   std::string note;
 };
 
+// State and send limit that a received segment replaced, and the cycle the order check sees the change
+struct Replaced {
+  int64_t from = 0;
+  int state = kClosed;
+  uint32_t limit = 0;
+};
+
 struct SessionModel {
   SessionConfig cfg;
   bool inserted = false;
@@ -167,6 +174,8 @@ struct SessionModel {
   Bytes committed;
   // Right edges seen for each RCV.NXT, newest last, so a frame's window can be judged on its ACK
   std::deque<std::pair<uint32_t, uint32_t>> edges;
+  // Changes by received segments, oldest first
+  std::deque<Replaced> replaced;
 
   int pages_in_use() const;
   uint32_t snd_limit() const { return snd_una + snd_wnd; }
@@ -240,6 +249,9 @@ class EngineModel {
   RxOutcome receive(const Bytes& frame, bool mac_error);
   int validate(const Bytes& frame, bool mac_error, Frame& parsed) const;
   int lookup(const Frame& parsed) const;
+
+  // A received segment's change to the state or send limit reaches the order check in `from`
+  void publish(int s, int64_t from, int state_before, uint32_t limit_before);
 
   // Order rules. The deadline cycle is the one in which the MAC accepted beat 5.
   OrderOutcome refused_or_launch(const OrderRecord& order, bool* refused) const;
