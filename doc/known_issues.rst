@@ -60,14 +60,11 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
-* The fuzz target of 200,000 frames is met on seed 1 only. ``make -C
-  dv/tb fuzz-long`` stops on seed 2 at frames 102,080 to 102,082: an exact
-  peer RST for session 2 starts to enter four cycles after an order of that
-  session starts. The model ends the order STATE, and the engine reports
-  SENT. The interface specification now gives the delay from a segment's
-  last beat to the state seen at the checksum request (eight or nine
-  cycles, under Deadline), and by that rule the order is SENT, so the
-  model has to be aligned with it. CI runs two seeds of 15,000 frames,
+* The fuzz target of 200,000 frames is met on seed 1 only. Seed 2 passes
+  103,000 frames, past the exact peer RST at frames 102,080 to 102,082,
+  and at 200,000 frames stops at frames 191,162 to 191,164: session 0
+  sends a 24-byte data frame at SND.UNA that matches no segment the model
+  holds. The cause is not yet known. CI runs two seeds of 15,000 frames,
   which pass.
 * Yosys's FSM extraction is switched off in the flow, because it does not
   finish on the session select in ``mtoe_rx_deliver``.
