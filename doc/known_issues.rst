@@ -9,7 +9,12 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes.
+Every unit testbench and every top-level test passes, except:
+
+* ``abort_syn_received``: an ABORT in SYN-RECEIVED closes the session but
+  sends no RST. RFC 9293 section 3.10.5 and the ABORT command in the
+  interface specification call for <SEQ=SND.NXT><CTL=RST> in every
+  synchronised state but SYN-SENT.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's

@@ -1,0 +1,265 @@
+// Closing and reset paths of RFC 9293 sections 3.6 and 3.10.7
+#include "common.h"
+
+using namespace model;
+
+static void close_warnings(Bench& bench) {
+  bench.expect_warning("Connection reset");
+  bench.expect_warning("Previous segment");
+  bench.expect_warning("ACKed segment that wasn't captured");
+  bench.expect_warning("retransmission");
+  bench.expect_warning("Dup ACK");
+}
+
+// Engine FINs of the marked sessions never reach the peer, so a test can answer them by hand
+struct FinHold {
+  bool hold[kSessions] = {};
+  bool seen[kSessions] = {};
+  uint32_t seq[kSessions] = {};
+
+  void attach(Bench& bench) {
+    bench.peer.engine_filter = [this](int s, Frame& f) {
+      if (!hold[s] || !(f.flags & kFin)) return Peer::kPass;
+      seen[s] = true;
+      seq[s] = f.seq + (uint32_t)f.payload.size();
+      return Peer::kDrop;
+    };
+  }
+};
+
+// CLOSE on session s, and the engine's FIN held back from the peer
+static uint32_t close_held(Bench& bench, FinHold& fins, int s) {
+  fins.hold[s] = true;
+  bench.command(s, reg::kCmdClose);
+  bench.run_until([&] { return fins.seen[s]; }, 5000, "FIN after CLOSE");
+  if (bench.model.sessions[s].state != kFinWait1)
+    bench.fail("session %d: model in %s after CLOSE", s, state_name(bench.model.sessions[s].state));
+  if (fins.seq[s] != bench.model.sessions[s].snd_nxt - 1)
+    bench.fail("session %d: FIN at SEQ %u, model SND.NXT %u", s, fins.seq[s], bench.model.sessions[s].snd_nxt);
+  return fins.seq[s];
+}
+
+// A RST from the peer at exactly RCV.NXT
+static void peer_rst(Bench& bench, int s) {
+  Peer::Session& p = bench.peer.session(s);
+  bench.peer.send_frame(s, bench.peer.make_segment(s, kRst | kAck, {}));
+  p.state = Peer::kClosed;
+  bench.run_until([&] { return bench.mac_rx.idle(); }, 500, "RST to enter");
+  bench.settle(100);
+}
+
+static void expect_state(Bench& bench, int s, int state, const char* where) {
+  if (bench.model.sessions[s].state != state)
+    bench.fail("%s: model in %s, expected %s", where, state_name(bench.model.sessions[s].state), state_name(state));
+  bench.check_session(s, where);
+}
+
+// Waits out TIME-WAIT on the wire, then closes the model's session
+static void time_wait_end(Bench& bench, int s) {
+  const uint64_t interval = bench.time_wait_ts * bench.ts_div * bench.tick_cycles;
+  wait_state(bench, s, kClosed, 3 * interval + 10000, "TIME-WAIT end");
+  bench.model.timeout_close(s);
+  bench.peer.session(s).state = Peer::kClosed;
+}
+
+static void close_paths(Bench& bench) {
+  bring_up(bench, {0, 1, 2, 3, 4, 5});
+  close_warnings(bench);
+  for (int s = 0; s < 6; s++) bench.peer.session(s).auto_close = false;
+  FinHold fins;
+  fins.attach(bench);
+
+  // Sessions 0 to 2 in CLOSE-WAIT
+  for (int s = 0; s < 3; s++) {
+    bench.peer.send_data(s, random_bytes(bench, 120), 60);
+    bench.peer.send_fin(s);
+  }
+  bench.settle(200);
+  for (int s = 0; s < 3; s++) expect_state(bench, s, kCloseWait, "peer FIN");
+
+  // CLOSE in CLOSE-WAIT: FIN, LAST-ACK, and the peer's ACK closes
+  bench.command(0, reg::kCmdClose);
+  if (bench.model.sessions[0].state != kLastAck) bench.fail("model not in LAST-ACK after CLOSE");
+  bench.run_until([&] { return bench.model.sessions[0].state == kClosed; }, 5000, "CLOSED from LAST-ACK");
+  if (!bench.peer.session(0).fin_received) bench.fail("session 0: no FIN from LAST-ACK");
+  bench.settle(100);
+  expect_state(bench, 0, kClosed, "LAST-ACK acknowledged");
+
+  // ABORT in CLOSE-WAIT: RST at SND.NXT
+  bench.command(1, reg::kCmdAbort);
+  bench.run_until([&] { return bench.expected_rst[1].empty(); }, 5000, "RST after ABORT in CLOSE-WAIT");
+  bench.settle(100);
+  if (!bench.peer.session(1).rst_received) bench.fail("session 1: peer saw no RST");
+  expect_state(bench, 1, kClosed, "ABORT in CLOSE-WAIT");
+
+  // Peer RST in CLOSE-WAIT
+  peer_rst(bench, 2);
+  expect_state(bench, 2, kClosed, "RST in CLOSE-WAIT");
+
+  // Simultaneous close on sessions 3 and 4: the peer's FIN does not acknowledge ours
+  for (int s = 3; s < 5; s++) {
+    close_held(bench, fins, s);
+    bench.peer.send_fin(s);
+    bench.settle(100);
+    expect_state(bench, s, kClosing, "FINs crossed");
+    if (bench.peer.session(s).last_ack_from_engine != bench.peer.session(s).snd_nxt)
+      bench.fail("session %d: peer FIN not acknowledged in CLOSING", s);
+  }
+
+  // Session 3: the ACK of our FIN ends CLOSING in TIME-WAIT
+  Peer::Session& p3 = bench.peer.session(3);
+  p3.rcv_nxt = fins.seq[3] + 1;
+  bench.peer.send_ack(3);
+  bench.settle(100);
+  expect_state(bench, 3, kTimeWait, "CLOSING acknowledged");
+
+  // Session 4: a RST in CLOSING
+  peer_rst(bench, 4);
+  expect_state(bench, 4, kClosed, "RST in CLOSING");
+
+  // Session 5: FIN and the ACK of our FIN in one segment, FIN-WAIT-1 to TIME-WAIT
+  uint32_t fin5 = close_held(bench, fins, 5);
+  Peer::Session& p5 = bench.peer.session(5);
+  p5.rcv_nxt = fin5 + 1;
+  bench.peer.send_fin(5);
+  bench.settle(100);
+  expect_state(bench, 5, kTimeWait, "FIN+ACK in FIN-WAIT-1");
+  if (p5.last_ack_from_engine != p5.snd_nxt) bench.fail("session 5: peer FIN not acknowledged");
+
+  time_wait_end(bench, 3);
+  time_wait_end(bench, 5);
+  bench.peer.engine_filter = nullptr;
+  check_drop_counters(bench, "close paths");
+  bench.finish();
+}
+
+// Session s configured and opened with a peer that does not answer the SYN
+static uint32_t open_unanswered(Bench& bench, int s) {
+  bench.configure_session(s, bench.default_setup(s));
+  bench.peer.session(s).answer_syn = false;
+  bool syn_seen = false;
+  uint32_t syn_seq = 0;
+  bench.peer.on_engine_frame = [&](int session, const Frame& f, uint64_t) {
+    if (session == s && (f.flags & kSyn) && !syn_seen) syn_seen = true, syn_seq = f.seq;
+  };
+  bench.command(s, reg::kCmdInsert);
+  bench.command(s, reg::kCmdOpen);
+  bench.run_until([&] { return syn_seen; }, 5000, "SYN");
+  bench.peer.on_engine_frame = nullptr;
+  if (syn_seq != bench.model.sessions[s].iss) bench.fail("session %d: SYN SEQ %u, ISS %u", s, syn_seq, bench.model.sessions[s].iss);
+  return syn_seq;
+}
+
+// The peer's own SYN crosses ours, the engine answers with a SYN-ACK from SYN-RECEIVED
+static void to_syn_received(Bench& bench, int s) {
+  uint32_t iss = open_unanswered(bench, s);
+  Peer::Session& p = bench.peer.session(s);
+  p.irs = iss;
+  p.rcv_nxt = iss + 1;
+  bool synack_seen = false;
+  bench.peer.on_engine_frame = [&](int session, const Frame& f, uint64_t) {
+    if (session == s && (f.flags & kSyn) && (f.flags & kAck)) synack_seen = true;
+  };
+  Frame syn = bench.peer.make_segment_at(s, p.iss, kSyn, {});
+  syn.ack = 0;
+  syn.options.has_mss = true;
+  syn.options.mss = p.cfg.mss;
+  p.snd_nxt = p.iss + 1;
+  p.state = Peer::kSynReceived;
+  bench.peer.send_frame(s, syn);
+  bench.run_until([&] { return synack_seen; }, 5000, "SYN-ACK from SYN-RECEIVED");
+  bench.peer.on_engine_frame = nullptr;
+  bench.settle(50);
+  expect_state(bench, s, kSynReceived, "crossed SYN");
+}
+
+static void reset_paths(Bench& bench) {
+  bring_up(bench, {0, 1, 2});
+  close_warnings(bench);
+  for (int s = 0; s < 3; s++) bench.peer.session(s).auto_close = false;
+  FinHold fins;
+  fins.attach(bench);
+
+  // SYN-SENT: a RST whose ACK acknowledges our SYN, and an ABORT, which sends nothing
+  uint32_t iss3 = open_unanswered(bench, 3);
+  Frame rst = bench.peer.make_segment_at(3, 0, kRst | kAck, {});
+  rst.ack = iss3 + 1;
+  bench.peer.send_frame(3, rst);
+  bench.peer.session(3).state = Peer::kClosed;
+  bench.settle(100);
+  expect_state(bench, 3, kClosed, "RST in SYN-SENT");
+  open_unanswered(bench, 4);
+  size_t mark = bench.tx_log.size();
+  bench.command(4, reg::kCmdAbort);
+  bench.settle(100);
+  if (!frames_of(bench, 4, mark, [](const Frame& f) { return (f.flags & kRst) != 0; }).empty())
+    bench.fail("session 4: RST sent on ABORT in SYN-SENT");
+  bench.peer.session(4).state = Peer::kClosed;
+  expect_state(bench, 4, kClosed, "ABORT in SYN-SENT");
+
+  // SYN-RECEIVED: a RST at RCV.NXT
+  to_syn_received(bench, 5);
+  peer_rst(bench, 5);
+  expect_state(bench, 5, kClosed, "RST in SYN-RECEIVED");
+  // FIN-WAIT-1: a RST at RCV.NXT, and an ABORT
+  close_held(bench, fins, 0);
+  peer_rst(bench, 0);
+  expect_state(bench, 0, kClosed, "RST in FIN-WAIT-1");
+  close_held(bench, fins, 1);
+  bench.command(1, reg::kCmdAbort);
+  bench.run_until([&] { return bench.expected_rst[1].empty(); }, 5000, "RST after ABORT in FIN-WAIT-1");
+  bench.settle(100);
+  expect_state(bench, 1, kClosed, "ABORT in FIN-WAIT-1");
+
+  // RSTs outside the window, above and below, are dropped without an answer
+  const SessionModel& m2 = bench.model.sessions[2];
+  mark = bench.tx_log.size();
+  uint32_t above = m2.rcv_nxt + m2.rcv_window() + 1000;
+  uint32_t below = m2.rcv_nxt - 1000;
+  for (uint32_t seq : {above, below}) bench.peer.send_frame(2, bench.peer.make_segment_at(2, seq, kRst | kAck, {}));
+  bench.settle(200);
+  if (bench.model.drop_counts[kDropRstInvalid] != 2) bench.fail("model counted %llu RST_INVALID drops", (unsigned long long)bench.model.drop_counts[kDropRstInvalid]);
+  if (!frames_of(bench, 2, mark, [](const Frame&) { return true; }).empty()) bench.fail("session 2: RST outside the window answered");
+  expect_state(bench, 2, kEstablished, "RST outside the window");
+
+  // A well-formed segment whose 4-tuple is in no lookup entry
+  Frame stray = bench.peer.make_segment(2, kAck | kPsh, random_bytes(bench, 40));
+  stray.src_port = 9001;
+  bench.peer.send_frame(2, stray);
+  bench.settle(200);
+  if (bench.model.drop_counts[kDropNoSession] != 1) bench.fail("model counted %llu NO_SESSION drops", (unsigned long long)bench.model.drop_counts[kDropNoSession]);
+  if (!frames_of(bench, 2, mark, [](const Frame&) { return true; }).empty()) bench.fail("unknown 4-tuple answered");
+  bench.check_session(2, "unknown 4-tuple");
+
+  // Session 2 still carries traffic
+  bench.peer.session(2).auto_close = true;
+  bench.peer.send_data(2, random_bytes(bench, 100), 100);
+  bench.settle(200);
+  bench.check_session(2, "after the drops");
+  bench.peer.engine_filter = nullptr;
+  check_drop_counters(bench, "reset paths");
+  bench.finish();
+}
+
+// ABORT in SYN-RECEIVED sends <SEQ=SND.NXT><CTL=RST> (RFC 9293 section 3.10.5)
+static void abort_syn_received(Bench& bench) {
+  bench.reset(8);
+  bench.configure_global();
+  close_warnings(bench);
+  to_syn_received(bench, 0);
+  bench.command(0, reg::kCmdAbort);
+  bench.run(3000);
+  bench.settle(100);
+  expect_state(bench, 0, kClosed, "ABORT in SYN-RECEIVED");
+  bench.finish();
+}
+
+namespace {
+struct Register {
+  Register() {
+    register_test("close_paths", close_paths);
+    register_test("reset_paths", reset_paths);
+    register_test("abort_syn_received", abort_syn_received);
+  }
+} registration;
+}  // namespace
