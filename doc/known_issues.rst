@@ -114,26 +114,9 @@ Formal proofs not complete
 Missed cover points
 -------------------
 
-``make coverage`` reaches 83 of the 99 cover points. The 16 below are
+``make coverage`` reaches 97 of the 99 cover points. The 2 below are
 missed because no passing test drives their flow.
 
-* ``c_state_last_ack``, ``c_move_close_wait_to_last_ack``,
-  ``c_move_close_wait_to_closed`` and ``c_move_last_ack_to_closed``: a
-  session reaches CLOSE-WAIT, but no test then closes it, by CLOSE, ABORT
-  or a peer RST.
-* ``c_state_closing``, ``c_move_fin_wait_1_to_closing``,
-  ``c_move_closing_to_time_wait`` and ``c_move_closing_to_closed``: no
-  simultaneous close, in which the peer's FIN arrives before the ACK of
-  ours.
-* ``c_move_fin_wait_1_to_time_wait``: the peer never acknowledges our FIN
-  and sends its own in one segment.
-* ``c_move_fin_wait_1_to_closed``, ``c_move_syn_sent_to_closed`` and
-  ``c_move_syn_received_to_closed``: no RST, ABORT or retry limit while
-  the session is in FIN-WAIT-1, SYN-SENT or SYN-RECEIVED.
-* ``c_drop_no_session``: no test sends a well-formed frame whose 4-tuple
-  is not in the lookup.
-* ``c_drop_rst_invalid``: the fuzz sends RSTs in the window only, never
-  outside it.
 * ``c_deadline_fold_busy``: no order has a late field still being folded
   at its checksum request (a field taken in the cycle before the MAC
   takes beat 5).

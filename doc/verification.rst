@@ -425,6 +425,26 @@ testbench or test, or a failed build) is an error whatever it expects.
        to 27 cycles after it. When the order met no beat of the duplicate
        ACK and the duplicate ACK follows the order, it still has its cut,
        so a second order started on its fifth beat must cut it.
+   * - ``close_paths``
+     - Six sessions. Three reach CLOSE-WAIT on the peer's FIN and are then
+       closed by CLOSE (FIN, LAST-ACK, CLOSED on the peer's ACK), by ABORT
+       (RST at SND.NXT) and by a RST at RCV.NXT. On two more the engine's
+       FIN is held from the peer, whose own FIN then does not acknowledge
+       it, so the session must reach CLOSING and ACK that FIN. The ACK of
+       our FIN then moves one to TIME-WAIT, and a RST closes the other.
+       On the last, a FIN that acknowledges our FIN moves FIN-WAIT-1 to
+       TIME-WAIT at once. Both TIME-WAIT sessions must close.
+   * - ``reset_paths``
+     - A RST whose ACK acknowledges our SYN closes a SYN-SENT session, and
+       ABORT closes one without a RST. A RST at RCV.NXT closes a session
+       in SYN-RECEIVED (after a crossed SYN) and one in FIN-WAIT-1, and
+       ABORT in FIN-WAIT-1 sends a RST at SND.NXT. RSTs 1,000 bytes above
+       and below the window must be dropped as RST_INVALID without an
+       answer, and a segment with an unknown source port as NO_SESSION.
+       Every drop counter must match the model.
+   * - ``abort_syn_received``
+     - ABORT in SYN-RECEIVED must send a RST at SND.NXT (ISS + 1) and
+       close the session.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -780,27 +800,24 @@ none.
      - Counted
    * - Line coverage of ``rtl/``
      - 90 %
-     - 99.1 %
-     - 3,618 of 3,651 lines
+     - 99.2 %
+     - 3,683 of 3,714 lines
    * - Branch coverage of ``rtl/``
      - 90 %
-     - 98.2 %
-     - 1,430 of 1,456 branches
+     - 98.3 %
+     - 1,451 of 1,476 branches
    * - Cover points
      - every point
-     - 83 of 99
-     - 16 missed
+     - 97 of 99
+     - 2 missed
 
-The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v``,
-``mtoe_tx_arb.v`` and ``mtoe_tx_spec.v``, each at 96.2 % of its branches,
-and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 16
+The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
+``mtoe_tx_spec.v``, each at 96.2 % of its branches,
+and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 2
 missed cover points are listed by name
 in the known issues, and ``make coverage`` passes only because they stand
-there. They are whole flows that no passing test drives:
-leaving CLOSE-WAIT, a simultaneous close (CLOSING), any close from
-SYN-SENT, SYN-RECEIVED or FIN-WAIT-1, an unknown 4-tuple, an
-out-of-window RST, a late field still folding at the checksum request,
-and the MAC ready in every cycle.
+there. They are flows that no passing test drives: a late field still
+folding at the checksum request, and the MAC ready in every cycle.
 
 Run time
 ~~~~~~~~
@@ -977,12 +994,13 @@ testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
 Status
 ------
 
-Every test in the list passes, and none is marked ``fail``.
+Every test in the list passes except ``abort_syn_received``, which is
+marked ``fail`` and stands in the known issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
 fuzz seed of the list. ``make coverage`` meets both line and branch
-targets and misses 16 of the 99 cover points (see Coverage results above).
+targets and misses 2 of the 99 cover points (see Coverage results above).
 
 These are not yet checked at the top level: a carry into the high half of
 a 64-bit counter, a SESSION refusal (the register cannot hold a session
