@@ -146,7 +146,8 @@ static uint32_t open_unanswered(Bench& bench, int s) {
   bench.command(s, reg::kCmdOpen);
   bench.run_until([&] { return syn_seen; }, 5000, "SYN");
   bench.peer.on_engine_frame = nullptr;
-  if (syn_seq != bench.model.sessions[s].iss) bench.fail("session %d: SYN SEQ %u, ISS %u", s, syn_seq, bench.model.sessions[s].iss);
+  if (syn_seq != bench.model.sessions[s].iss)
+    bench.fail("session %d: SYN SEQ %u, ISS %u", s, syn_seq, bench.model.sessions[s].iss);
   return syn_seq;
 }
 
@@ -218,8 +219,10 @@ static void reset_paths(Bench& bench) {
   uint32_t below = m2.rcv_nxt - 1000;
   for (uint32_t seq : {above, below}) bench.peer.send_frame(2, bench.peer.make_segment_at(2, seq, kRst | kAck, {}));
   bench.settle(200);
-  if (bench.model.drop_counts[kDropRstInvalid] != 2) bench.fail("model counted %llu RST_INVALID drops", (unsigned long long)bench.model.drop_counts[kDropRstInvalid]);
-  if (!frames_of(bench, 2, mark, [](const Frame&) { return true; }).empty()) bench.fail("session 2: RST outside the window answered");
+  if (bench.model.drop_counts[kDropRstInvalid] != 2)
+    bench.fail("model counted %llu RST_INVALID drops", (unsigned long long)bench.model.drop_counts[kDropRstInvalid]);
+  if (!frames_of(bench, 2, mark, [](const Frame&) { return true; }).empty())
+    bench.fail("session 2: RST outside the window answered");
   expect_state(bench, 2, kEstablished, "RST outside the window");
 
   // A well-formed segment whose 4-tuple is in no lookup entry
@@ -227,7 +230,8 @@ static void reset_paths(Bench& bench) {
   stray.src_port = 9001;
   bench.peer.send_frame(2, stray);
   bench.settle(200);
-  if (bench.model.drop_counts[kDropNoSession] != 1) bench.fail("model counted %llu NO_SESSION drops", (unsigned long long)bench.model.drop_counts[kDropNoSession]);
+  if (bench.model.drop_counts[kDropNoSession] != 1)
+    bench.fail("model counted %llu NO_SESSION drops", (unsigned long long)bench.model.drop_counts[kDropNoSession]);
   if (!frames_of(bench, 2, mark, [](const Frame&) { return true; }).empty()) bench.fail("unknown 4-tuple answered");
   bench.check_session(2, "unknown 4-tuple");
 
