@@ -39,7 +39,8 @@ Targets not yet met or not measured
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
 * Layout has been run unit by unit (``make pnr``). ``mtoe_rx_parse``,
-  ``mtoe_conn_mgr`` and ``mtoe_stats`` pass at full size (README).
+  ``mtoe_conn_mgr``, ``mtoe_stats`` and ``mtoe_tx_arb`` pass at full size
+  (README), the last on the arbiter before its last two fixes.
   ``mtoe_regs``, ``mtoe_timers`` and ``mtoe_tx_tmpl`` stop in clock-tree
   synthesis with RSZ-0060, because hold repair runs out of buffers. Their
   inputs fan out to hundreds of flops, and the minimum input delay of

@@ -145,7 +145,7 @@ unless the row names another target.
 | Fuzzed input | 200,000 frames, no divergence | seed 1 passes 200,000 frames; seed 2 passes 103,000 frames and diverges at frame 191,162 (`doc/known_issues.rst`) | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +808 ps setup slack at WC, +1,521 ps at BC (256,266 cells, 30,658 flops, 54 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr` and `mtoe_stats` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr`, `mtoe_stats` and `mtoe_tx_arb` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
 | Control outputs after reset from X | all known | all known on the RTL in Icarus; the netlist not rerun since the fix | `make reset-x`, `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.2 % of lines, 98.3 % of branches, 97 of 99 cover points (the 2 misses are listed) | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 6 proofs pass, 4 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
@@ -173,8 +173,10 @@ each unit's worst register or input path at the slow corner:
 | Total | 256,266 | 30,658 | 54 | 138,917 | |
 
 This synthesis ran before the keepalive limit and the last review fixes
-were merged, which change a few small blocks, and the reduced size (8
-sessions, 256 pages) was not synthesized again. Before the area work the
+were merged, which change a few small blocks. At the reduced size (8
+sessions, 256 pages, `syn/synth.sh small`) the current RTL gives 144,194
+cells, 19,920 flops and 30 macros, with +960 ps setup slack at WC before
+placement. Before the area work the
 same target gave 340,601 cells, about 46,000
 flops and 45 macros. The largest units are the speculative controller
 (per-type readiness and beat staging), the session engine, the buffer
@@ -188,6 +190,11 @@ Layout by unit (`make pnr UNIT=name`), at full size:
 | `mtoe_rx_parse` | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
 | `mtoe_conn_mgr` | 2,535 | 0 | +1,160 / +1,510 ps | +17 / +4 ps | 0 | 0 |
 | `mtoe_stats` | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
+| `mtoe_tx_arb` | 7,755 | 1 | +473 / +1,244 ps | +74 / +21 ps | 0 | 0 |
+
+The `mtoe_tx_arb` layout ran on the arbiter as it was before its last two
+fixes (requests of a closed session dropped, a held prefetch giving way),
+so it must be run again.
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
