@@ -14,7 +14,11 @@ Every unit testbench and every top-level test passes, except:
 * ``abort_syn_received``: an ABORT in SYN-RECEIVED closes the session but
   sends no RST. RFC 9293 section 3.10.5 and the ABORT command in the
   interface specification call for <SEQ=SND.NXT><CTL=RST> in every
-  synchronised state but SYN-SENT.
+  synchronised state but SYN-SENT. The arbiter lets the RST of a CLOSED
+  session out only from a built control slot, and a session in
+  SYN-RECEIVED has none. Letting it out from the SYN slot sends it, but
+  with the SYN's options in its header, so the frame engine must also
+  drop the options of a RST built from that slot.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
