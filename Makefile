@@ -75,7 +75,7 @@ reset-x:
 
 # Planted faults of dv/mutants/mutants.tsv, each in its own copy of the tree
 mutants:
-	python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants --parallel 4 --jobs 2
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --parallel $(PAR) --jobs $(JOBS)
 
 model:
 	model/run.sh
