@@ -164,6 +164,12 @@ Weaknesses
 * The keepalive abort comes at the expiry after ``RETRY`` unanswered
   probes, one later than the RTO's, which aborts at the ``RETRY``-th
   expiry. The register description states it.
+* The RST that an ABORT in SYN-RECEIVED requests (``abort_syn_received``)
+  stays pending in the arbiter, because a CLOSED session without a built
+  control slot is never eligible for it. A later OPEN of that session makes
+  it eligible in SYN-SENT, so the new connection could send the old
+  connection's RST from its SYN slot. No test reopens a session after such
+  an ABORT.
 * A BUILD command in SYN-SENT is checked against frames of the session
   only when it starts, so a SYN retransmission granted during that build
   could read a slot being written. The SYN-ACK rebuild is not affected.
