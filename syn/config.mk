@@ -91,3 +91,11 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export MACRO_PLACE_HALO   = 2 2
 export PLACE_DENSITY     ?= 0.60
+
+# Timing repair after CTS
+# The flow's repair step is skipped and rerun by syn/cts_repair.tcl with a
+# buffer budget of this percentage of the instances, because hold at input
+# ports that fan out to many flops takes more buffers than the default 20 %.
+export SKIP_CTS_REPAIR_TIMING   = 1
+export POST_CTS_TCL             = $(MTOE_HOME)/syn/cts_repair.tcl
+export MTOE_HOLD_BUFFER_PERCENT = 100
