@@ -546,11 +546,13 @@ Formal proofs
 
 Five properties are proved with SymbiYosys at small sizes, where the
 solver can see every interleaving that simulation reaches only by chance.
-The arbiter's property is split into two proofs.
 Each proof is a wrapper in ``dv/formal`` that instantiates one unit, drives
 its inputs freely (with the few environment rules listed below) and states
 the property as one-expression immediate assertions, with small auxiliary
-state where the property needs history. Each ``.sby`` file has two tasks:
+state where the property needs history. The arbiter's property is split
+into two proofs that share the wrapper ``tx_arb.sv``, and the define
+``ARB_CUT`` or ``ARB_HOLD`` in the ``.sby`` file selects the assertions and
+the environment rule of each. Each ``.sby`` file has two tasks:
 ``prove`` and ``cover``. The cover task must reach every cover statement of
 the wrapper, which shows that the assertions are not met vacuously. The
 units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages

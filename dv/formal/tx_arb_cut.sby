@@ -12,11 +12,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. --top tx_arb_cut mtoe_ram_1r1w.v mtoe_tx_arb.v tx_arb_cut.sv
-prep -top tx_arb_cut
+read_slang -DFORMAL -DARB_CUT -I. --top tx_arb mtoe_ram_1r1w.v mtoe_tx_arb.v tx_arb.sv
+prep -top tx_arb
 
 [files]
 ../../rtl/mtoe_defs.vh
 ../../rtl/mtoe_ram_1r1w.v
 ../../rtl/mtoe_tx_arb.v
-tx_arb_cut.sv
+tx_arb.sv

@@ -12,11 +12,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. --top tx_arb_hold mtoe_ram_1r1w.v mtoe_tx_arb.v tx_arb_hold.sv
-prep -top tx_arb_hold
+read_slang -DFORMAL -DARB_HOLD -I. --top tx_arb mtoe_ram_1r1w.v mtoe_tx_arb.v tx_arb.sv
+prep -top tx_arb
 
 [files]
 ../../rtl/mtoe_defs.vh
 ../../rtl/mtoe_ram_1r1w.v
 ../../rtl/mtoe_tx_arb.v
-tx_arb_hold.sv
+tx_arb.sv

@@ -1,4 +1,4 @@
-// Cut rules and the starvation hold, as proved in dv/formal/tx_arb_cut.sv
+// Cut rules and the starvation hold, as proved in dv/formal/tx_arb.sv
 `include "mtoe_defs.vh"
 
 module mtoe_tx_arb_cut_chk #(

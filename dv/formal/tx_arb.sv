@@ -1,7 +1,7 @@
-// Cut rules of the transmit arbiter
+// Cut rules and starvation hold of the transmit arbiter, one property set per proof
 `include "mtoe_defs.vh"
 
-module tx_arb_cut #(
+module tx_arb #(
     parameter SESSIONS  = 2,
     parameter SESSION_W = 1
 ) (
@@ -115,6 +115,7 @@ module tx_arb_cut #(
   always @(posedge clk) first <= 1'b0;
   always @* if (first) assume (rst);
 
+`ifdef ARB_CUT
   function is_rtx;
     input [`MTOE_STX_W-1:0] kind;
     is_rtx = (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
@@ -199,7 +200,6 @@ module tx_arb_cut #(
 
       // a frame cut once is offered uncuttable
       assert (!(fs_valid && fs_cuttable && offer_cut_last));
-
     end
   end
 
@@ -211,5 +211,59 @@ module tx_arb_cut #(
       cover (fs_end_valid && fs_end_cut && is_rtx(fs_end_kind));
     end
   end
+`elsif ARB_HOLD
+  localparam WAIT_W = 10;
+  localparam [WAIT_W-1:0] HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
+
+  // A frame is withdrawn only in the few cycles after its own grant
+  reg [2:0] since_grant;
+  reg       granted;
+  always @(posedge clk) begin
+    if (rst) begin
+      granted     <= 1'b0;
+      since_grant <= 3'd4;
+    end else if (fs_valid && fs_ready) begin
+      granted     <= 1'b1;
+      since_grant <= 3'd0;
+    end else if (since_grant != 3'd4) begin
+      since_grant <= since_grant + 1'b1;
+    end
+  end
+  wire withdrawal = fs_end_valid && fs_end_cut && !fs_end_sent;
+  always @* begin
+    if (withdrawal)
+      assume (granted && since_grant != 3'd0 && since_grant <= 3'd3 && !(fs_valid && fs_ready));
+  end
+
+  // Cycles a request has waited without a grant
+  wire grant = fs_valid && fs_ready;
+  reg [WAIT_W-1:0] starve_count;
+  always @(posedge clk) begin
+    if (rst || grant || !u_arb.waiting) starve_count <= 0;
+    else if (starve_count != HOLD_BOUND) starve_count <= starve_count + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      // our count never passes the unit's own wait or its shadow
+      assert (starve_count <= u_arb.wait_reg);
+      assert (!(granted && since_grant <= 3'd3 &&
+                starve_count >= u_arb.wait_shadow_reg && u_arb.wait_shadow_reg != HOLD_BOUND));
+
+      // hold and no cut once the wait passes the limit
+      assert (!(starve_count == HOLD_BOUND && !(arb_hold && (!fs_valid || !fs_cuttable))));
+    end
+  end
+
+  // Reachability
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      cover (starve_count == 5'd20 && fs_valid);
+      cover (fs_end_valid && fs_end_cut && !fs_end_sent && starve_count != 0);
+    end
+  end
+`else
+  initial $fatal(1, "define ARB_CUT or ARB_HOLD");
+`endif
 
 endmodule
