@@ -81,6 +81,21 @@ def excluded(rows, name, line, comment):
     return False
 
 
+def listed_cover_points(known):
+    """Cover points named in literal quotes under the known issues' missed cover points heading."""
+    lines = known.splitlines()
+    names = set()
+    inside = False
+    for number, line in enumerate(lines):
+        underline = number + 1 < len(lines) and re.fullmatch(r"([-=~^])\1{3,}", lines[number + 1].strip())
+        if underline:
+            inside = line.strip().lower() == "missed cover points"
+            continue
+        if inside:
+            names.update(re.findall(r"``(c_\w+)``", line))
+    return names
+
+
 def is_branch(point):
     return point.get("t") == "branch" or (point.get("t") == "line" and point.get("o") == "case")
 
@@ -195,14 +210,17 @@ def main():
     for name in sorted(user_hits):
         print(f"cover {name:36} {'hit' if user_hits[name] else 'MISSED'} {user_hits[name]}")
     print(f"cover points: {len(user_hits) - len(missed)} of {len(user_hits)} hit")
-    for name in sorted(user_hits):
-        if user_hits[name] and f"``{name}``" in known:
-            print(f"cover {name} is hit but still listed as missed in the known issues")
+    listed = listed_cover_points(known)
     for name in missed:
-        if f"``{name}``" in known:
+        if name in listed:
             print(f"cover {name} missed, listed in the known issues")
         else:
             failures.append(f"cover point {name} missed and not in the known issues")
+    for name in sorted(listed):
+        if name not in user_hits:
+            failures.append(f"cover point {name} is listed as missed in the known issues but does not exist")
+        elif user_hits[name]:
+            failures.append(f"cover point {name} is hit but still listed as missed in the known issues")
 
     for failure in failures:
         print(f"coverage: {failure}")
