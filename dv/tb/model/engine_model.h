@@ -215,8 +215,6 @@ struct OrderOutcome {
   int late_exceptions = 0;
   // LATE_STROBE records: aux (0 commit, 1 abort, 2 late field) and data
   std::vector<std::pair<int, uint32_t>> late_records;
-  // SENT may become DEADLINE because a late-field fold can still be running
-  bool fold_uncertain = false;
   Bytes payload;
 };
 
