@@ -158,12 +158,6 @@ readiness per type, simultaneous open and the full overlay).
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A payload beat taken in the cycle the MAC accepts beat 5 is too late, so
-  the order ends DEADLINE. No test places the last beat there.
-* The fold latency of a late field is not given beyond "sampled by t+10
-  always finishes". A late field after t+10 on a beat already taken, with
-  the commit after it, could end SENT or DEADLINE. The testbench reports
-  such stimulus as an error, and no test produces it.
 * A refused order is resolved at its start, so every commit, abort or late
   field after the start cycle raises a LATE_STROBE exception.
 * A wrong packet length ends the order with LENGTH even after a commit,
@@ -231,6 +225,19 @@ testbench or test, or a failed build) is an error whatever it expects.
      - Late fields at t to t+10, sometimes two on one beat in adjacent
        cycles, against all 32 pacing phases (352 orders). Every frame must
        leave good with the model's bytes and a correct checksum.
+   * - ``line_rate_orders``
+     - The MAC is ready in every cycle, so beat 5 is taken at t+7. Every
+       type with commits from t+2 to t+8 and some late fields. The 8 and
+       24-byte types must be SENT up to a commit at t+7, while the 64 and
+       88-byte types end DEADLINE because their last payload beat comes
+       after t+5. An abort at t+8 turns DEADLINE into ABORTED.
+   * - ``fold_deadline``
+     - With r the cycle the MAC takes beat 5, a late field on a staged beat
+       in r-2 with the commit in r-1 must be SENT. A field in r-1 (commit
+       in r-1 or r) and a field with the commit in r must end DEADLINE, and
+       a field in r after a commit in r-1 is ignored. Each case runs with
+       the MAC ready in every cycle and at all 32 phases of 10 Gb/s
+       pacing (165 orders).
    * - ``rx_b2b``
      - Minimum 60-byte frames on one session, at 10 Gb/s spacing (14 idle
        cycles) and at clock rate (none). Every byte good, zero drop
