@@ -102,12 +102,15 @@ Formal proofs not complete
   SVA copy in simulation. The formal environment also leaves out frames
   that the parser drops after delivery has started, VLAN tags, payloads
   over 16 bytes, and session state or window changes.
-* No liveness property is proved. That every accepted start gets a result
-  is proved as safety only (no result without a start, never two owed),
-  and the arbiter's bound is proved up to ``arb_hold`` rising. The grant
-  after that depends on the order controller and the frame engine. The
-  hold proof counts the wait from the last grant, withdrawn or not, which
-  is weaker than the specification's rule that a withdrawn grant does not
+* The result of every accepted start within 135 cycles
+  (``tx_spec_response``) holds only while the frame engine asks for the
+  checksum within 16 cycles of the launch, which is the case at 10 Gb/s on
+  an idle link. Behind a cut frame or with the MAC holding ``tready`` low
+  it comes later, and that delay is not proved of ``mtoe_tx_frame``. The
+  arbiter's bound is proved up to ``arb_hold`` rising. The grant after
+  that depends on the order controller and the frame engine. The hold
+  proof counts the wait from the last grant, withdrawn or not, which is
+  weaker than the specification's rule that a withdrawn grant does not
   restart the wait.
 * ``tx_spec_result`` assumes that the frame engine asks for the checksum
   once per launched frame and ends the frame after it, which is the rule

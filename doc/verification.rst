@@ -551,7 +551,7 @@ step.
 Formal proofs
 -------------
 
-Five properties are proved with SymbiYosys at small sizes, where the
+Six properties are proved with SymbiYosys at small sizes, where the
 solver can see every interleaving that simulation reaches only by chance.
 Each proof is a wrapper in ``dv/formal`` that instantiates one unit, drives
 its inputs freely (with the few environment rules listed below) and states
@@ -602,6 +602,17 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
      - The frame engine asks for the checksum once per launched frame and
        ends the frame after it.
      - abc pdr, unbounded
+   * - ``tx_spec_response``
+     - Every start that ``mtoe_tx_spec`` accepts has its result within
+       135 cycles: a launch delayed by at most 117 cycles (a 128-beat
+       message), 16 cycles to the checksum request and the result 2 cycles
+       after it. Helper assertions, proved with it, tie the cycles since the
+       start to the unit's launch count, frame and result flags, so the
+       bound is 4-inductive. The wrapper is the one of ``tx_spec_result``
+       with ``SPEC_RESPONSE`` defined.
+     - As ``tx_spec_result``, and the checksum request comes at most 16
+       cycles after the launch (beat 5 at 10 Gb/s on an idle link).
+     - smtbmc yices, k-induction, unbounded (induction depth 4)
    * - ``rx_tcp_forward``
      - For a watched session (any of them), the word that the forward
        stage of ``mtoe_rx_tcp`` takes (``f_word_raw``) is the last word
@@ -662,16 +673,18 @@ the abort strobe never taken, and the
 result never marked reported in ``mtoe_tx_spec``, forwarding switched off in
 ``mtoe_rx_tcp``, the splice leaving the used count unchanged in the buffer
 list (caught at step 23, so only in a run deeper than the CI bound), and
-the first beat not shifted in ``mtoe_rx_deliver``. Two other
+the first beat not shifted in ``mtoe_rx_deliver``, and the result never
+made pending at the checksum request in ``mtoe_tx_spec`` for
+``tx_spec_response`` (a counterexample at step 6 in a bounded run). Two other
 faults in ``mtoe_tx_spec`` (commit winning a tie with abort, and no abort
 term in the go condition) passed, because the abort then blocks the go
 through the other term, so those two are equivalent to the design.
 
 What is not proved, and why, is listed in the known issues. In short, the
 two bounded proofs are not unbounded because their invariants depend on the
-linked lists in the page RAM and on the event queue, and no liveness
-property is proved (a result for every start, a grant within its bound)
-beyond the hold that the arbiter raises.
+linked lists in the page RAM and on the event queue. The only bounded
+response proved is a result for every start, and the arbiter's grant is
+proved only up to the hold it raises.
 
 Coverage
 --------

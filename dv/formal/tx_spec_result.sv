@@ -196,6 +196,84 @@ module tx_spec_result #(
   end
   wire abort_now = start_fire ? order_abort : (abort_first || (!decided && order_abort));
 
+`ifdef SPEC_RESPONSE
+  // Bounded response. The frame engine asks for the checksum at most
+  // FRAME_LIMIT cycles after the launch (beat 5 at 10 Gb/s on an idle link),
+  // and the longest message launches 117 cycles after its start, so every
+  // accepted start has its result within RESULT_LIMIT cycles.
+  localparam FRAME_LIMIT = 16;
+  localparam LAUNCH_LIMIT = (1 << `MTOE_BEAT_W) - `MTOE_FIT_BEATS;
+  localparam RESULT_LIMIT = LAUNCH_LIMIT + FRAME_LIMIT + 2;
+  reg [4:0] since_launch;
+  always @(posedge clk) begin
+    if (rst) since_launch <= 5'd0;
+    else if (ord_req) since_launch <= 5'd1;
+    else if (since_launch != FRAME_LIMIT) since_launch <= since_launch + 1'b1;
+  end
+  always @* begin
+    if (frame_state == FRAME_SENT && since_launch == FRAME_LIMIT) assume (ord_csum_req);
+  end
+
+  reg [7:0] age;
+  reg [`MTOE_BEAT_W-1:0] launch_wait;
+  reg [1:0] since_csum;
+  always @(posedge clk) begin
+    if (rst) begin
+      age         <= 8'd0;
+      launch_wait <= 0;
+      since_csum  <= 2'd3;
+    end else begin
+      if (start_fire) begin
+        age         <= 8'd1;
+        launch_wait <= u_spec.look_fits ? {`MTOE_BEAT_W{1'b0}} : u_spec.start_wait;
+      end else if (age != 8'hff) begin
+        age <= age + 1'b1;
+      end
+      if (ord_csum_req) since_csum <= 2'd1;
+      else if (since_csum != 2'd3) since_csum <= since_csum + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      // every start answered within the bound
+      assert (!(owed != 2'd0 && age > RESULT_LIMIT));
+
+      // the wait, the frame and the result step that make up the bound
+      assert (!(owed != 2'd0 && u_spec.launch_wait_reg &&
+                {1'b0, age} + u_spec.launch_count_reg != launch_wait + 9'd1));
+      assert (launch_wait < LAUNCH_LIMIT);
+      assert (!(owed != 2'd0 && frame_state == FRAME_SENT && age > since_launch + LAUNCH_LIMIT));
+      assert (!(owed != 2'd0 && (frame_state == FRAME_SUMMED || u_spec.pend_reg) &&
+                (since_csum > 2'd2 || age > since_csum + LAUNCH_LIMIT + FRAME_LIMIT)));
+
+      // our counts follow the unit's own order, frame and checksum flags
+      assert (owed == 2'd0 || owed == 2'd1);
+      assert ((owed == 2'd1) == ((u_spec.active_reg && !u_spec.reported_reg) || m_result_valid));
+      assert (!(owed == 2'd1 && frame_state == FRAME_SUMMED && since_csum == 2'd1 &&
+                !u_spec.reported_reg && !u_spec.pend_reg));
+      assert (!(owed == 2'd1 && frame_state == FRAME_SUMMED && since_csum == 2'd2 && !m_result_valid));
+      assert (!(u_spec.active_reg && !u_spec.reported_reg && !u_spec.launch_wait_reg &&
+                !u_spec.frame_reg && !u_spec.pend_reg));
+      assert (!(owed == 2'd1 && u_spec.pend_reg && since_csum != 2'd1));
+      assert (frame_state != 2'd3);
+      assert (since_launch <= FRAME_LIMIT && since_csum != 2'd0);
+      assert ((frame_state != FRAME_IDLE) == u_spec.frame_reg);
+      assert (!(u_spec.launch_wait_reg && (u_spec.frame_reg || u_spec.csum_done_reg)));
+      assert (!(u_spec.frame_reg && !u_spec.active_reg));
+      assert (!(frame_state == FRAME_SUMMED && !u_spec.csum_done_reg));
+      assert (!(frame_state == FRAME_SENT && u_spec.csum_done_reg));
+    end
+  end
+
+  // Reachability
+  always @(posedge clk) begin
+    if (!rst && !first) begin
+      cover (u_spec.launch_late && owed != 2'd0);
+      cover (m_result_valid && launch_wait != 0 && since_csum == 2'd2);
+    end
+  end
+`else
   always @(posedge clk) begin
     if (!rst && !first) begin
       // a result only for a start, and one order at a time
@@ -219,5 +297,7 @@ module tx_spec_result #(
       cover (cmt_valid && order_abort);
     end
   end
+
+`endif
 
 endmodule
