@@ -980,10 +980,15 @@ leave the line as it was.
 
 ``make mutants`` (``dv/mutants/run.py``) copies the tree once per mutant,
 plants the fault on the nearest line that still holds the old text, runs
-the row's named test in that copy and expects it to fail. A build error or
-a wall-clock time-out is not a kill, while the testbench's own cycle
-watchdog is. A row whose old text is gone, a build error, a time-out or a
-survivor without a waiver fails the target, and at most two rows may
+the row's named test in that copy and expects it to fail. The fault never
+touches the RTL of the repository. A kill needs the testbench's own
+failure report, a ``FAIL`` verdict (which the cycle watchdog also gives) or
+a failed assertion, and the runner prints that line with the row. A build
+error, a wall-clock time-out or a run that stops without such a report is
+not a kill. Every named test first runs once on an unchanged copy and must
+pass there, so a kill cannot come from a test that fails anyway. A row
+whose old text is gone, a build error, a time-out, a run without a verdict
+or a survivor without a waiver fails the target, and at most two rows may
 carry a waiver.
 
 Every named test is a unit testbench. On the first run 26 mutants were

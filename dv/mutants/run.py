@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -21,7 +22,7 @@ def read_table():
 
 
 def plant(row, work):
-    """Copies the tree to work and applies the row's fault; returns False when its line is gone."""
+    """Copies the tree to work and applies the row's fault, if any; returns False when its line is gone."""
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
@@ -31,6 +32,8 @@ def plant(row, work):
             shutil.copytree(source, os.path.join(work, name), ignore=shutil.ignore_patterns("build", "__pycache__"))
         else:
             shutil.copy(source, work)
+    if not row.get("file"):
+        return True
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -59,8 +62,28 @@ def run(command, cwd, log, timeout):
             return None
 
 
+# A kill needs the testbench's own failure report: a FAIL verdict (the cycle
+# watchdog reports one too) or a failed assertion. A crash, a build error or
+# a wall-clock time-out is no kill.
+ASSERTION = r".*%(?:Error|Fatal): .*Assertion failed.*"
+UNIT_FAILURE = re.compile(rf"^(FAIL\b.*|{ASSERTION})$", re.M)
+TOP_FAILURE = re.compile(rf"^(FAIL \S+ seed \d+|pcap check: frame \d+: .*|{ASSERTION})$", re.M)
+
+
+def failure_line(path, pattern):
+    try:
+        with open(path, errors="replace") as handle:
+            text = handle.read()
+    except OSError:
+        return None
+    if "wall-clock timeout" in text:
+        return None
+    match = pattern.search(text)
+    return match.group(0).strip()[:120] if match else None
+
+
 def judge(row, build, timeout, jobs):
-    """Runs one mutant: killed, survived, no-build, timeout or gone, with a detail."""
+    """Runs one mutant: killed, survived, no-build, timeout, no-verdict or gone, with a detail."""
     work = os.path.join(build, row["id"])
     if not plant(row, work):
         return "gone", "the line no longer holds the old text"
@@ -76,7 +99,12 @@ def judge(row, build, timeout, jobs):
             return "timeout", f"no result in {timeout} s"
         if not os.path.exists(binary):
             return "no-build", "the testbench did not build"
-        return ("survived", "unit test passed") if status == 0 else ("killed", f"{test} failed")
+        if status == 0:
+            return "survived", "unit test passed"
+        line = failure_line(os.path.join(unit_build, "unit", name, "run.log"), UNIT_FAILURE)
+        if line is None:
+            return "no-verdict", "stopped without a failure report"
+        return "killed", line
     tb_build = os.path.join(work, "build", "verif")
     status = run(["make", "--no-print-directory", "-C", "dv/tb", "tb", f"BUILD={tb_build}", f"JOBS={jobs}"],
                  work, log, timeout)
@@ -89,7 +117,12 @@ def judge(row, build, timeout, jobs):
                   "--out", os.path.join(tb_build, "run"), "--only", test, "--seed", seed], work, log, timeout)
     if status is None:
         return "timeout", f"no result in {timeout} s"
-    return ("survived", "top-level test passed") if status == 0 else ("killed", f"{test} failed")
+    if status == 0:
+        return "survived", "top-level test passed"
+    line = failure_line(os.path.join(tb_build, "run", f"{test}_{seed}.log"), TOP_FAILURE)
+    if line is None:
+        return "no-verdict", "stopped without a failure report"
+    return "killed", line
 
 
 def main():
@@ -111,10 +144,19 @@ def main():
         print("no mutants to run")
         return 1
     os.makedirs(args.build, exist_ok=True)
+
+    # Every named test must first pass on the unchanged tree, so that a kill is the fault's
+    controls = [{"id": "control-" + test.replace(":", "-"), "test": test, "seed": seed}
+                for test, seed in sorted({(r["test"], r.get("seed", "1") or "1") for r in rows})]
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        results = list(pool.map(lambda r: judge(r, args.build, args.timeout, args.jobs), rows))
+        results = list(pool.map(lambda r: judge(r, args.build, args.timeout, args.jobs), controls + rows))
+    control_results, results = results[:len(controls)], results[len(controls):]
 
     killed = waived = failed = 0
+    for control, (verdict, detail) in zip(controls, control_results):
+        if verdict != "survived":
+            failed += 1
+            print(f"{'CONTROL':9} {control['test']}: {verdict}, {detail} on the unchanged tree")
     for row, (verdict, detail) in zip(rows, results):
         waiver = row.get("waiver", "")
         if verdict == "killed":
