@@ -74,6 +74,7 @@ module mtoe_rx_tcp #(
     input  wire [  SESSION_W-1:0] tev_session,
     input  wire [`MTOE_TEV_W-1:0] tev_kind,
     input  wire                   tev_limit,
+    input  wire                   tev_first,
 
     // Published state
     input  wire [  SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt,
@@ -141,7 +142,7 @@ module mtoe_rx_tcp #(
   localparam [1:0] EV_HOST = 2'd1;
   localparam [1:0] EV_TIMER = 2'd2;
   localparam EVENT_W = 2 + SESSION_W + 9 * SEQ_W + `MTOE_WND_W + `MTOE_FLAGS_W + LEN_W + 1 +
-      `MTOE_MSS_W + 1 + WSCALE_W + 1 + 1 + `MTOE_HEV_W + `MTOE_TEV_W + 1;
+      `MTOE_MSS_W + 1 + WSCALE_W + 1 + 1 + `MTOE_HEV_W + `MTOE_TEV_W + 2;
 
   // Session parameter registers
   localparam [`MTOE_AXIL_ADDR_W-1:0] PRM_TCP_PARAMS = (`MTOE_REG_TCP_PARAMS - `MTOE_REG_SESSION) >> 2;
@@ -198,6 +199,7 @@ module mtoe_rx_tcp #(
   // Events reach decide at least two cycles apart, so the next one on the
   // session always reads the updated bit and no forwarding is needed.
   reg [SESSIONS-1:0] peer_heard_reg;
+  reg [SESSIONS-1:0] una_moved_reg;
 
   // Challenge-ACK budget
   reg [CHACK_W-1:0] chack_count_reg;
@@ -254,6 +256,7 @@ module mtoe_rx_tcp #(
     hev_data,
     tev_kind,
     tev_limit,
+    tev_first,
     sel_seq_last,
     sel_seq_end,
     sel_snd_nxt
@@ -281,6 +284,7 @@ module mtoe_rx_tcp #(
   wire [31:0] f_hev_data;
   wire [`MTOE_TEV_W-1:0] f_tev_kind;
   wire f_tev_limit;
+  wire f_tev_first;
   wire [SEQ_W-1:0] f_seq_last;
   wire [SEQ_W-1:0] f_seq_end;
   wire [SEQ_W-1:0] f_snd_nxt;
@@ -304,6 +308,7 @@ module mtoe_rx_tcp #(
           f_hev_data,
           f_tev_kind,
           f_tev_limit,
+          f_tev_first,
           f_seq_last,
           f_seq_end,
           f_snd_nxt} = f_event_reg;
@@ -516,6 +521,7 @@ module mtoe_rx_tcp #(
   wire [31:0] d_hev_data;
   wire [`MTOE_TEV_W-1:0] d_tev_kind;
   wire d_tev_limit;
+  wire d_tev_first;
   wire [SEQ_W-1:0] d_snd_nxt;
   assign {d_kind,
           d_session,
@@ -537,6 +543,7 @@ module mtoe_rx_tcp #(
           d_hev_data,
           d_tev_kind,
           d_tev_limit,
+          d_tev_first,
           d_seq_last,
           d_seq_end,
           d_snd_nxt} = d_event_reg;
@@ -608,6 +615,7 @@ module mtoe_rx_tcp #(
   wire [1:0] n_dup_count;
   wire n_ack_owed;
   wire n_peer_heard;
+  wire n_una_moved;
 
   wire dc_vd_valid;
   wire dc_vd_good;
@@ -654,6 +662,7 @@ module mtoe_rx_tcp #(
       .hev_data       (d_hev_data),
       .tev_kind       (d_tev_kind),
       .tev_limit      (d_tev_limit),
+      .tev_first      (d_tev_first),
       .snd_nxt        (d_snd_nxt),
       .state          (d_state_reg),
       .snd_una        (d_snd_una),
@@ -678,6 +687,7 @@ module mtoe_rx_tcp #(
       .dup_count      (d_dup_count),
       .ack_owed       (d_ack_owed),
       .peer_heard     (peer_heard_reg[d_session]),
+      .una_moved      (una_moved_reg[d_session]),
       .seq_eq_rcv     (d_seq_eq_rcv),
       .seq_ge_rcv     (d_seq_ge_rcv),
       .seq_before_rcv (d_seq_before_rcv),
@@ -740,6 +750,7 @@ module mtoe_rx_tcp #(
       .n_dup_count    (n_dup_count),
       .n_ack_owed     (n_ack_owed),
       .n_peer_heard   (n_peer_heard),
+      .n_una_moved    (n_una_moved),
       .vd_valid       (dc_vd_valid),
       .vd_good        (dc_vd_good),
       .ctl_valid      (dc_ctl_valid),
@@ -863,8 +874,10 @@ module mtoe_rx_tcp #(
   always @(posedge clk) begin
     if (rst) begin
       peer_heard_reg <= {SESSIONS{1'b0}};
+      una_moved_reg  <= {SESSIONS{1'b0}};
     end else if (d_valid_reg) begin
       peer_heard_reg[d_session] <= n_peer_heard;
+      una_moved_reg[d_session]  <= n_una_moved;
     end
   end
 

@@ -32,6 +32,7 @@ module mtoe_rx_tcp_decide #(
     input wire [              31:0] hev_data,
     input wire [   `MTOE_TEV_W-1:0] tev_kind,
     input wire                      tev_limit,
+    input wire                      tev_first,
     input wire [   `MTOE_SEQ_W-1:0] snd_nxt,
 
     // Session word as read
@@ -58,6 +59,7 @@ module mtoe_rx_tcp_decide #(
     input wire [               1:0] dup_count,
     input wire                      ack_owed,
     input wire                      peer_heard,
+    input wire                      una_moved,
 
     // Compares from the decode stage
     input wire                   seq_eq_rcv,
@@ -126,6 +128,7 @@ module mtoe_rx_tcp_decide #(
     output reg  [               1:0] n_dup_count,
     output reg                       n_ack_owed,
     output reg                       n_peer_heard,
+    output reg                       n_una_moved,
 
     // Requests
     output reg                                vd_valid,
@@ -281,6 +284,7 @@ module mtoe_rx_tcp_decide #(
     n_dup_count        = dup_count;
     n_ack_owed         = ack_owed;
     n_peer_heard       = peer_heard;
+    n_una_moved        = una_moved;
 
     vd_valid           = 1'b0;
     vd_good            = 1'b0;
@@ -715,7 +719,14 @@ module mtoe_rx_tcp_decide #(
         // timer expiry
         case (tev_kind)
           `MTOE_TEV_RTO: begin
-            if (tev_limit && !st_closed) begin
+            // The timers count the limit from the last RTO stop or restart
+            // they have seen, so an ACK taken since the previous expiry
+            // makes the limit stale and we treat it as an ordinary expiry.
+            // The first expiry of a run has no previous one, so only the
+            // outstanding check guards it.
+            n_una_moved = 1'b0;
+            if (tev_limit && !st_closed && (tev_first || !una_moved) &&
+                (outstanding || st_syn_sent || (state == `MTOE_ST_SYN_RECEIVED))) begin
               if (st_synced) begin
                 ctl_valid        = 1'b1;
                 ctl_kind         = `MTOE_CTL_RST;
@@ -808,6 +819,9 @@ module mtoe_rx_tcp_decide #(
     // KEEPALIVE_AGAIN, which keeps the count of unanswered probes.
     if ((kind == EV_SEG) && keepalive_rearm) begin
       n_peer_heard = 1'b1;
+    end
+    if ((kind == EV_SEG) && una_from_ack) begin
+      n_una_moved = 1'b1;
     end
     long_tcmd_valid = 1'b0;
     long_tcmd_op    = keepalive_again ? `MTOE_TCMD_KEEPALIVE_AGAIN : `MTOE_TCMD_KEEPALIVE;

@@ -59,6 +59,7 @@ module mtoe_timers #(
     output wire [  SESSION_W-1:0] tev_session,
     output wire [`MTOE_TEV_W-1:0] tev_kind,
     output wire                   tev_limit,
+    output wire                   tev_first,
 
     output wire [`MTOE_TS_W-1:0] ts_now
 );
@@ -477,6 +478,7 @@ module mtoe_timers #(
   reg [SESSION_W-1:0] tev_session_reg;
   reg [`MTOE_TEV_W-1:0] tev_kind_reg;
   reg tev_limit_reg;
+  reg tev_first_reg;
   reg [SESSION_W-1:0] out_pick;
   reg out_any;
   integer q;
@@ -509,10 +511,12 @@ module mtoe_timers #(
       tev_session_reg <= {SESSION_W{1'b0}};
       tev_kind_reg <= `MTOE_TEV_RTO;
       tev_limit_reg <= 1'b0;
+      tev_first_reg <= 1'b0;
     end else if (out_load) begin
       tev_valid_reg   <= 1'b1;
       tev_session_reg <= out_pick;
       tev_limit_reg   <= (out_rto && (out_count >= {1'b0, cfg_retry_limit})) || out_keep_limit;
+      tev_first_reg   <= out_rto && (backoff_reg[out_pick] == {BACKOFF_W{1'b0}});
       if (out_rto) begin
         tev_kind_reg <= `MTOE_TEV_RTO;
       end else if (out_long) begin
@@ -529,6 +533,7 @@ module mtoe_timers #(
   assign tev_session = tev_session_reg;
   assign tev_kind    = tev_kind_reg;
   assign tev_limit   = tev_limit_reg;
+  assign tev_first   = tev_first_reg;
 
   // Event masks, one bit for the session each event acts on
   wire [SESSIONS-1:0] one = {{(SESSIONS - 1) {1'b0}}, 1'b1};

@@ -290,6 +290,7 @@ module mtoe_top #(
   wire [              SESSION_W-1:0] tev_session;
   wire [            `MTOE_TEV_W-1:0] tev_kind;
   wire                               tev_limit;
+  wire                               tev_first;
   wire [             `MTOE_TS_W-1:0] ts_now;
   wire [               SESSIONS-1:0] wnd_blocked;
 
@@ -762,6 +763,7 @@ module mtoe_top #(
       .tev_session      (tev_session),
       .tev_kind         (tev_kind),
       .tev_limit        (tev_limit),
+      .tev_first        (tev_first),
       .frame_snd_nxt    (frame_snd_nxt),
       .tcp_state        (tcp_state),
       .tcp_rcv_nxt      (tcp_rcv_nxt),
@@ -837,6 +839,7 @@ module mtoe_top #(
       .tev_session    (tev_session),
       .tev_kind       (tev_kind),
       .tev_limit      (tev_limit),
+      .tev_first      (tev_first),
       .ts_now         (ts_now)
   );
 

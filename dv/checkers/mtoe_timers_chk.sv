@@ -11,6 +11,7 @@ module mtoe_timers_chk #(
     input logic [SESSION_W-1:0] tev_session,
     input logic [          1:0] tev_kind,
     input logic                 tev_limit,
+    input logic                 tev_first,
     input logic [         31:0] cfg_rto_min,
     input logic [         31:0] cfg_rto_max,
     input logic                 est_valid,
@@ -29,12 +30,17 @@ module mtoe_timers_chk #(
       tev_kind
   ) && $stable(
       tev_limit
+  ) && $stable(
+      tev_first
   ));
 
   // Only RTO and keepalive expiries carry the retry limit
   a_limit_kind :
   assert property (@(posedge clk) disable iff (rst)
     tev_valid && tev_limit |-> tev_kind == `MTOE_TEV_RTO || tev_kind == `MTOE_TEV_KEEPALIVE);
+
+  a_first_kind :
+  assert property (@(posedge clk) disable iff (rst) tev_valid && tev_first |-> tev_kind == `MTOE_TEV_RTO);
 
   // Every RTO update lands inside the configured range
   logic range_ok;

@@ -75,6 +75,7 @@ module tb;
   logic [SESSION_W-1:0] tev_session;
   logic [1:0] tev_kind;
   logic tev_limit;
+  logic tev_first;
   logic [SESSIONS*32-1:0] frame_snd_nxt;
   logic [SESSIONS*4-1:0] tcp_state;
   logic [SESSIONS*32-1:0] tcp_rcv_nxt;
@@ -166,6 +167,7 @@ module tb;
       .tev_session      (tev_session),
       .tev_kind         (tev_kind),
       .tev_limit        (tev_limit),
+      .tev_first        (tev_first),
       .frame_snd_nxt    (frame_snd_nxt),
       .tcp_state        (tcp_state),
       .tcp_rcv_nxt      (tcp_rcv_nxt),
@@ -219,6 +221,9 @@ module tb;
 
   // Last event's requests, for the directed checks
   int o_ctl;
+  int o_rst;
+  int seg_taken_at;
+  int timer_taken_at;
   logic [3:0] o_ctl_kind;
   logic [31:0] o_ctl_seq;
   int o_rtx;
@@ -248,6 +253,7 @@ module tb;
       if (dut.f_valid_reg && dut.forward) forwards++;
       if (ctl_valid) begin
         o_ctl++;
+        if (ctl_kind == `MTOE_CTL_RST) o_rst++;
         o_ctl_kind = ctl_kind;
         o_ctl_seq  = ctl_seq;
         log_ctl.push_back($sformatf("%0d %0d %h", ctl_session, ctl_kind, ctl_seq));
@@ -328,6 +334,7 @@ module tb;
 
   function automatic void clear_obs();
     o_ctl = 0;
+    o_rst = 0;
     o_rtx = 0;
     o_reclaim = 0;
     o_close = 0;
@@ -346,7 +353,13 @@ module tb;
     sev_valid = 0;
     hev_valid = 0;
     tev_valid = 0;
+    tev_first = 0;
   endtask
+
+  always @(posedge clk) begin
+    if (sev_valid && sev_ready) seg_taken_at <= cycle;
+    if (tev_valid && tev_ready) timer_taken_at <= cycle;
+  end
 
   // which: 0 segment, 1 host, 2 timer
   task automatic wait_taken(int which);
@@ -396,10 +409,11 @@ module tb;
     wait_taken(1);
   endtask
 
-  task automatic put_timer(logic [1:0] kind, int s, bit limit);
+  task automatic put_timer(logic [1:0] kind, int s, bit limit, bit first = 1);
     tev_kind = kind;
     tev_session = SESSION_W'(s);
     tev_limit = limit;
+    tev_first = (kind == `MTOE_TEV_RTO) && first;
     tev_valid = 1;
     wait_taken(2);
   endtask
@@ -1596,6 +1610,79 @@ module tb;
              });
   endtask
 
+  // An ACK taken before the RTO expiry flagged at the retry limit wins, and
+  // an expiry taken first aborts. Each offset is the cycle the expiry is
+  // presented minus that of the ACK. Case 0 acknowledges everything behind
+  // an earlier expiry (RETRY of 2 or more), case 1 only part of it, and
+  // case 2 everything on the first expiry of the run (RETRY of 1).
+  task automatic rto_limit_race();
+    logic [31:0] iss;
+    logic [31:0] irs;
+    logic [31:0] u;
+    logic [31:0] ack;
+    int s;
+    int ack_first;
+    int aborts;
+
+    aborts = 0;
+    ack_first = 0;
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int offset = -4; offset <= 4; offset++) begin
+        s = 1 + variant * 9 + offset + 4;
+        scene = $sformatf("RTO limit race case %0d offset %0d", variant, offset);
+        iss = 32'h4000_0000 + 32'(s) * 32'h0001_0000;
+        irs = 32'h6000_0000 + 32'(s) * 32'h0001_0000;
+        establish(s, iss, irs, 0);
+        u = iss + 1;
+        set_snd_nxt(s, u + 100);
+        if (variant != 2) begin
+          timer(`MTOE_TEV_RTO, s);
+          want_tcmds({`MTOE_TCMD_RTO_BACKOFF});
+        end
+        ack = (variant == 1) ? u + 40 : u + 100;
+        clear_obs();
+        fork
+          begin
+            repeat (offset < 0 ? -offset : 0) @(negedge clk);
+            put_seg(s, irs + 1, ack, 16'd1000, F_ACK, 0, 0, 0, 0, 0, 0);
+          end
+          begin
+            repeat (offset > 0 ? offset : 0) @(negedge clk);
+            put_timer(`MTOE_TEV_RTO, s, 1, variant == 2);
+          end
+        join
+        settle();
+
+        if (seg_taken_at < timer_taken_at) begin
+          ack_first++;
+          check(o_rst == 0, "RST after an ACK taken before the limit expiry");
+          check(o_exc.size() == 0, $sformatf("%0d exceptions after the ACK won", o_exc.size()));
+          check(o_close == 0, "buffer closed after the ACK won");
+          want_state(s, `MTOE_ST_ESTABLISHED);
+          if (variant == 1) begin
+            // the partial ACK in recovery resends too, so the expiry's is the second
+            check(
+                o_rtx == 2 && o_rtx_una == ack, $sformatf(
+                "%0d retransmissions, the last from %h, expected two from %h", o_rtx, o_rtx_una, ack
+                ));
+          end else begin
+            check(o_rtx == 0, "retransmission with nothing outstanding");
+          end
+        end else begin
+          aborts++;
+          check(o_rst == 1 && o_ctl_seq == u + 100, "no RST with SND.NXT at the limit");
+          check(o_exc.size() >= 2 && o_exc[1] == event_record(`MTOE_EXC_RETRY_LIMIT, s, u),
+                "no RETRY_LIMIT record with the old SND.UNA");
+          want_state(s, `MTOE_ST_CLOSED);
+        end
+      end
+    end
+    check(ack_first > 0 && aborts > 0, $sformatf(
+          "sweep did not straddle the race: %0d ACKs first, %0d aborts", ack_first, aborts));
+    $display("%-28s errors %0d (%0d ACKs first, %0d expiries first)", "RTO limit race", errors,
+             ack_first, aborts);
+  endtask
+
   // Random streams: the same events back to back and spaced out must give the same requests
   typedef struct {
     int kind;
@@ -1965,6 +2052,9 @@ module tb;
 
     directed();
     $display("%-28s errors %0d", "directed scenarios", errors);
+
+    reset_dut();
+    rto_limit_race();
 
     cfg_chack_limit = 16'd5;
     forwarding(1, 11);

@@ -58,6 +58,7 @@ module tb;
   wire [SESSION_W-1:0] tev_session;
   wire [`MTOE_TEV_W-1:0] tev_kind;
   wire tev_limit;
+  wire tev_first;
   wire [31:0] ts_now;
 
   mtoe_timers #(
@@ -97,6 +98,7 @@ module tb;
       .tev_session    (tev_session),
       .tev_kind       (tev_kind),
       .tev_limit      (tev_limit),
+      .tev_first      (tev_first),
       .ts_now         (ts_now)
   );
 
@@ -159,6 +161,7 @@ module tb;
     int session;
     int kind;
     bit limit;
+    bit first;
   } event_t;
 
   event_t events[$];
@@ -169,7 +172,7 @@ module tb;
 
   always @(posedge clk) begin
     if (!rst && tev_valid && tev_ready) begin
-      events.push_back('{cycle, tev_session, tev_kind, tev_limit});
+      events.push_back('{cycle, tev_session, tev_kind, tev_limit, tev_first});
     end
   end
 
@@ -816,6 +819,7 @@ module tb;
             end
             if (t == 0) begin
               check(ev.limit == (backoff[ev.session] + 1 >= RETRY), "random: retry limit flag");
+              check(ev.first == (backoff[ev.session] == 0), "random: first-of-run flag");
             end else if (t == 1) begin
               check(!ev.limit, "random: limit flag on a delayed ACK");
             end else if (time_wait[ev.session]) begin
