@@ -539,7 +539,10 @@ section 3.8.4). Every segment that passes the sequence and ACK checks
 restarts it with the ``KEEPALIVE`` interval, the peer's ACK of a probe
 included, and each expiry sends a keepalive probe and restarts it. When
 ``RETRY`` probes in a row have gone unanswered, the next keepalive expiry
-aborts the connection as the RTO does at its retry limit. A RST with SEQ =
+aborts the connection as the RTO does at its retry limit. The abort comes
+one expiry later than the RTO's, because the count of unanswered probes
+needs a probe before it, and that probe's expiry is what lets the session
+engine tell a segment taken in the meantime. A RST with SEQ =
 SND.NXT is sent, the session moves to CLOSED, its pages return to the free
 list and one RETRY_LIMIT record with SND.UNA is raised. A ``RETRY`` of 0
 is taken as 1. For example, with ``KEEPALIVE`` = 40 and ``RETRY`` = 3, a
@@ -732,7 +735,21 @@ Where requests meet
        includes a commit made at least two cycles earlier.
    * - Timer expiry and the ACK that cancels it
      - The session engine re-checks the expiry against its current state,
-       so an RTO expiry with nothing outstanding does nothing.
+       so an RTO expiry with nothing outstanding does nothing, also when
+       it is flagged as the retry limit.
+   * - RTO expiry at the retry limit and an ACK that advances SND.UNA
+     - The session engine decides events in the order it takes them. An
+       ACK taken before the expiry wins, because the limit may have been
+       counted before the ACK's stop or restart reached the timers. If the
+       ACK was taken after the previous RTO expiry of the session, the
+       expiry at the limit is handled as an ordinary one (a retransmission
+       from the new SND.UNA and a backoff). On the first expiry of a run
+       (``RETRY`` of 1) only an ACK of everything outstanding is caught.
+   * - BUILD and a SYN retransmission of the session
+     - They never meet. BUILD is refused with STATE unless the session is
+       CLOSED, and a CLOSED session has no SYN to resend. The state check
+       reads the published state, which shows SYN-SENT before OPEN
+       completes.
    * - Keepalive expiry at the retry limit and a segment from the peer
      - The session engine decides events in the order it takes them. If it
        accepted a segment of the session after the previous keepalive
@@ -989,7 +1006,8 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
 
 ``mtoe_timers`` sends expiries to the session engine as ``tev_*``
 (valid/ready), with ``tev_limit`` set on the RTO or keepalive expiry that
-reaches the retry limit. The session engine re-checks every expiry against
+reaches the retry limit and ``tev_first`` on an RTO expiry that is the
+first since the last RTO stop or restart. The session engine re-checks every expiry against
 its current state, so a stale one does nothing. It restarts the keepalive
 with KEEPALIVE for a segment from the peer and with KEEPALIVE_AGAIN after
 its own probe, and only KEEPALIVE_AGAIN leaves the probe count running.

@@ -157,22 +157,17 @@ Weaknesses
   sent, about 50 cycles after the reopening. It is a harmless duplicate
   ACK, but it is not needed. ``wnd_blocked`` can also be wrong for one
   cycle after a message length write, which only moves a window probe.
-* An ACK that arrives just after the RTO expiry that reaches the retry
-  limit has been handed to the session engine does not stop the abort.
-  The keepalive limit has a guard bit for the same race, the RTO limit
-  does not.
-* The keepalive abort comes at the expiry after ``RETRY`` unanswered
-  probes, one later than the RTO's, which aborts at the ``RETRY``-th
-  expiry. The register description states it.
+* With ``RETRY`` at 1 the RTO limit is the first expiry of its run, so an
+  ACK of only part of the outstanding data, taken just after that expiry
+  was handed to the session engine, does not stop the abort. An ACK of
+  everything outstanding does, and with ``RETRY`` of 2 or more any
+  advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
 * The RST that an ABORT in SYN-RECEIVED requests (``abort_syn_received``)
   stays pending in the arbiter, because a CLOSED session without a built
   control slot is never eligible for it. A later OPEN of that session makes
   it eligible in SYN-SENT, so the new connection could send the old
   connection's RST from its SYN slot. No test reopens a session after such
   an ABORT.
-* A BUILD command in SYN-SENT is checked against frames of the session
-  only when it starts, so a SYN retransmission granted during that build
-  could read a slot being written. The SYN-ACK rebuild is not affected.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

@@ -254,12 +254,52 @@ static void chack_rate(Bench& bench) {
   bench.finish();
 }
 
+// BUILD in SYN-SENT is refused at every point of the SYN retransmissions,
+// and the SYN slot still carries the handshake once the peer answers
+static void build_syn_sent(Bench& bench) {
+  bring_up(bench, {0});
+  bench.expect_warning("retransmission");
+  bench.expect_warning("Previous segment");
+  bench.expect_warning("ACKed segment that wasn't captured");
+  SessionSetup setup = bench.default_setup(1);
+  bench.configure_session(1, setup);
+  bench.command(1, reg::kCmdInsert);
+  int syns = 0;
+  bench.peer.engine_filter = [&](int s, Frame& f) {
+    if (s != 1 || !(f.flags & kSyn)) return Peer::kPass;
+    syns++;
+    return Peer::kDrop;
+  };
+  bench.command(1, reg::kCmdOpen);
+
+  // Spread the BUILDs over every phase of the retransmission
+  int builds = 0;
+  uint64_t limit = bench.cycle + 8 * (uint64_t)bench.rto_init * bench.tick_cycles + 20000;
+  while (syns < 4 && bench.cycle < limit) {
+    bench.command(1, reg::kCmdBuild);
+    builds++;
+    bench.run((uint64_t)(builds * 7 % 23));
+  }
+  printf("%d BUILD commands during %d SYNs\n", builds, syns);
+  if (syns < 4) bench.fail("%d SYNs sent in SYN-SENT, expected at least four", syns);
+  if (bench.model.sessions[1].state != kSynSent) bench.fail("model left SYN-SENT");
+
+  bench.peer.engine_filter = nullptr;
+  bench.run_until([&] { return bench.model.sessions[1].state == kEstablished && bench.ready_all(1); },
+                  16 * (uint64_t)bench.rto_init * bench.tick_cycles + 20000, "session 1 established");
+  const Bench::PendingOrder& o = run_order(bench, make_order(bench, 1, 0, 3), 100);
+  if (o.predicted.result != kSent) bench.fail("order after the handshake ended %s", result_name(o.predicted.result));
+  bench.check_session(1, "after the BUILDs in SYN-SENT");
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
     register_test("timers_misc", timers_misc);
     register_test("tsval_clock", tsval_clock);
     register_test("chack_rate", chack_rate);
+    register_test("build_syn_sent", build_syn_sent);
   }
 } registration;
 }  // namespace
