@@ -416,6 +416,18 @@ testbench or test, or a failed build) is an error whatever it expects.
      - With KEEPALIVE at 40 TSval ticks and RETRY at 3, the peer drops
        every frame. At least one keepalive must be sent, then a RST and one
        RETRY_LIMIT record carrying SND.UNA, and the session is CLOSED.
+   * - ``rto_limit_ack``
+     - With RETRY at 2 and the peer dropping every data frame, each round
+       starts from reset with the same stimulus, and the peer's ACK of
+       everything outstanding enters at one of the 100 cycles before the
+       calibration round's RST. Every round must end either with the ACK
+       taken (no RST, no RETRY_LIMIT record, the session ESTABLISHED as in
+       the model) or with one RETRY_LIMIT record carrying the SND.UNA from
+       before the ACK and a RST. Both outcomes must occur.
+   * - ``build_syn_sent``
+     - While the peer drops the SYN, BUILD is issued at varying gaps until
+       four SYNs have gone out. Every BUILD must be refused with STATE, and
+       the handshake and an order must then complete.
    * - ``return_cut``
      - ABORT while the RTO retransmission of a 1,024-byte segment is on the
        wire, then an order on another session cuts that frame. FREE_PAGES

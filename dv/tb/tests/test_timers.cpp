@@ -293,6 +293,95 @@ static void build_syn_sent(Bench& bench) {
   bench.finish();
 }
 
+// An ACK of everything outstanding, entering at every cycle around the RTO
+// expiry at the retry limit. Each round starts from reset with the same
+// stimulus, so the expiry falls in the same cycle as in the calibration
+// round. The ACK must either win (no RST, no RETRY_LIMIT, ESTABLISHED) or
+// come after the abort, which then reports the SND.UNA before the ACK.
+static void rto_limit_ack(Bench& bench) {
+  bench.retry_limit = 2;
+  bench.expect_warning("retransmission");
+  bench.expect_warning("Previous segment");
+  bench.expect_warning("ACKed segment that wasn't captured");
+  bench.expect_warning("Connection reset");
+  const int kNone = -1;
+
+  // One round: returns 1 if the ACK won, 0 if the abort came first
+  auto round = [&](int index, int64_t ack_at, uint64_t* rst_at) -> int {
+    uint64_t base = bench.cycle;
+    bring_up(bench, {0}, [index](int, SessionSetup& setup) {
+      setup.engine.local_port = (uint16_t)(41000 + index);
+      setup.peer.engine_port = setup.engine.local_port;
+    });
+    size_t exc_mark = bench.host.exceptions.size();
+    int64_t rst_seen = kNone;
+    bench.peer.engine_filter = [](int, Frame& f) { return f.payload.empty() ? Peer::kPass : Peer::kDrop; };
+    bench.peer.on_engine_frame = [&](int s, const Frame& f, uint64_t cycle) {
+      if (s == 0 && (f.flags & kRst) && rst_seen == kNone) rst_seen = (int64_t)(cycle - base);
+    };
+    run_order(bench, make_order(bench, 0, 0, 3), 10);
+    uint32_t una = bench.model.sessions[0].snd_una;
+    uint32_t nxt = bench.model.sessions[0].snd_nxt;
+    bench.expected_rst[0].push_back(nxt);
+    bench.expected_rst[0].push_back(nxt);
+    uint64_t budget = 16 * (uint64_t)bench.rto_init * bench.tick_cycles + 5000;
+    if (ack_at >= 0) {
+      bench.run_until([&] { return (int64_t)(bench.cycle - base) >= ack_at; }, budget, "ACK cycle");
+      Frame ack = bench.peer.make_segment(0, kAck, {});
+      ack.ack = nxt;
+      bench.peer.send_frame(0, ack);
+    }
+    bench.run_until([&] { return rst_seen != kNone || bench.model.sessions[0].snd_una == nxt; }, budget,
+                    "RST or the ACK taken");
+    bench.run(4000);
+    bench.peer.engine_filter = nullptr;
+    bench.peer.on_engine_frame = nullptr;
+    if (rst_at) *rst_at = (uint64_t)rst_seen;
+    // The second entry covers a RST answering an ACK that finds the session closed
+    bench.expected_rst[0].clear();
+
+    int limits = 0;
+    uint32_t limit_una = 0;
+    for (size_t i = exc_mark; i < bench.host.exceptions.size(); i++) {
+      const Host::Exception& e = bench.host.exceptions[i];
+      if (e.code() != reg::kExcRetryLimit) continue;
+      limits++;
+      limit_una = e.data();
+    }
+    if (limits == 0) {
+      if (rst_seen != kNone) bench.fail("round %d: RST without a RETRY_LIMIT record", index);
+      bench.check_session(0, "after the ACK won");
+      return 1;
+    }
+    if (limits > 1) bench.fail("round %d: %d RETRY_LIMIT records", index, limits);
+    if (limit_una != una)
+      bench.fail("round %d: abort after the ACK to %u was taken (RETRY_LIMIT carries %u, SND.UNA before it %u)",
+                 index, nxt, limit_una, una);
+    if (rst_seen == kNone) bench.fail("round %d: RETRY_LIMIT without a RST", index);
+    bench.model.timeout_close(0);
+    return 0;
+  };
+
+  uint64_t rst_at = 0;
+  round(0, -1, &rst_at);
+  if ((int64_t)rst_at == kNone) {
+    bench.fail("calibration round sent no RST");
+    bench.finish();
+    return;
+  }
+  printf("calibration: RST %llu cycles after reset\n", (unsigned long long)rst_at);
+
+  int won = 0, lost = 0;
+  for (int k = 0; k < 100; k++) {
+    int64_t at = (int64_t)rst_at - 90 + k;
+    if (round(k + 1, at, nullptr)) won++;
+    else lost++;
+  }
+  printf("ACK over 100 cycles before the RST: %d won, %d after the abort\n", won, lost);
+  if (won == 0 || lost == 0) bench.fail("the sweep did not straddle the abort (%d won, %d lost)", won, lost);
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -300,6 +389,7 @@ struct Register {
     register_test("tsval_clock", tsval_clock);
     register_test("chack_rate", chack_rate);
     register_test("build_syn_sent", build_syn_sent);
+    register_test("rto_limit_ack", rto_limit_ack);
   }
 } registration;
 }  // namespace
