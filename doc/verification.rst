@@ -667,7 +667,8 @@ and cover tasks of every proof, three tasks at a time (``PAR``), each under
 a time limit (``FORMAL_TIMEOUT``, 330 seconds). It prints one line per
 proof with its result, the engine and the depth, and fails on any proof or
 cover task that does not end PASS, a time-out included. The work folders are under
-``$(BUILD)/formal``.
+``$(BUILD)/formal``. On this 8-core machine, shared with other jobs,
+``make formal`` took 2 min 41 s for the seven proofs and their cover tasks.
 
 Each property also exists as concurrent SVA in ``dv/checkers/formal``,
 bound to the same module, so it runs in Verilator at full size:
@@ -720,7 +721,9 @@ merged data has no points or a file of ``rtl/`` has none that the
 exclusions do not name, and when an exclusion no longer matches its line. A missed figure or cover point
 passes only when ``doc/known_issues.rst`` carries it: the figure as a
 ``line coverage`` or ``branch coverage`` entry with its number, and a
-cover point by its name in literal quotes.
+cover point by its name in literal quotes under the known issues' heading
+for missed cover points. The report also fails when a point listed there
+was hit or does not exist, so the list has to follow the tests.
 
 How the figures are counted
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
