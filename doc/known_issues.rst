@@ -116,18 +116,6 @@ Formal proofs not complete
   once per launched frame and ends the frame after it, which is the rule
   of the interface specification but is not proved of ``mtoe_tx_frame``.
 
-Missed cover points
--------------------
-
-``make coverage`` reaches 97 of the 99 cover points. The 2 below are
-missed because no passing test drives their flow.
-
-* ``c_deadline_fold_busy``: no order has a late field still being folded
-  at its checksum request (a field taken in the cycle before the MAC
-  takes beat 5).
-* ``c_phase_t7``: no test runs the MAC model with ``pacing`` 0, so the
-  deadline at t+7 with the MAC ready in every cycle is not reached.
-
 Mutants
 -------
 

@@ -821,11 +821,11 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 49 rows of the list expected to
-pass (13 unit testbenches and 36 top-level runs), with the three
+Measured by ``make coverage`` over the 57 rows of the list expected to
+pass (13 unit testbenches and 44 top-level runs), with the three
 whole-file exclusions of ``dv/coverage/exclusions.txt`` and no others.
-Only a passing run adds data, so the two tests listed as ``fail`` add
-none.
+Only a passing run adds data, so ``abort_syn_received``, listed as
+``fail``, adds none.
 
 .. list-table::
    :header-rows: 1
@@ -838,23 +838,22 @@ none.
    * - Line coverage of ``rtl/``
      - 90 %
      - 99.2 %
-     - 3,683 of 3,714 lines
+     - 3,692 of 3,723 lines
    * - Branch coverage of ``rtl/``
      - 90 %
      - 98.3 %
-     - 1,451 of 1,476 branches
+     - 1,453 of 1,478 branches
    * - Cover points
      - every point
-     - 97 of 99
-     - 2 missed
+     - 99 of 99
+     - none missed
 
 The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
 ``mtoe_tx_spec.v``, each at 96.2 % of its branches,
-and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 2
-missed cover points are listed by name
-in the known issues, and ``make coverage`` passes only because they stand
-there. They are flows that no passing test drives: a late field still
-folding at the checksum request, and the MAC ready in every cycle.
+and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The last
+two cover points to be reached, ``c_phase_t7`` and
+``c_deadline_fold_busy``, are hit by ``line_rate_orders`` and
+``fold_deadline``.
 
 Run time
 ~~~~~~~~
@@ -1042,7 +1041,7 @@ The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
 fuzz seed of the list. ``make coverage`` meets both line and branch
-targets and misses 2 of the 99 cover points (see Coverage results above).
+targets and hits all 99 cover points (see Coverage results above).
 
 These are not yet checked at the top level: a carry into the high half of
 a 64-bit counter, a SESSION refusal (the register cannot hold a session
