@@ -199,6 +199,20 @@ static void orders_and_buffer() {
   o.abort_cycle = -1;
   o.commit_cycle = 112;
   CHECK(x.engine.resolve(o, 112, false).result == kSent);
+
+  // The last payload beat must be taken by r-2, and a field folded from r-1 on is too late
+  o.last_beat_cycle = 110;
+  CHECK(x.engine.resolve(o, 112, false).result == kSent);
+  o.last_beat_cycle = 111;
+  CHECK(x.engine.resolve(o, 112, false).result == kDeadline);
+  o.last_beat_cycle = 107;
+  o.late.push_back({110, 1, 0xff, 0});
+  CHECK(x.engine.resolve(o, 112, false).result == kSent);
+  o.late.back().cycle = 111;
+  CHECK(x.engine.resolve(o, 112, false).result == kDeadline);
+  o.late.back().cycle = 112;
+  CHECK(x.engine.resolve(o, 112, false).result == kDeadline);
+  o.late.pop_back();
   o.commit_cycle = 113;
   CHECK(x.engine.resolve(o, 112, false).result == kDeadline);
   CHECK(x.engine.resolve(o, 112, false).late_exceptions == 1);

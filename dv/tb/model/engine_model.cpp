@@ -642,7 +642,7 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
   bool commit_in_time = commit_first && order.commit_cycle <= beat5_cycle;
   bool abort_in_time = abort_first && order.abort_cycle <= deadline;
   bool length_error = order.tlast_beat >= 0 && order.tlast_beat != beats - 1;
-  bool payload_in = order.payload_beats >= beats && (int64_t)order.last_beat_cycle < beat5_cycle;
+  bool payload_in = order.payload_beats >= beats && (int64_t)order.last_beat_cycle + 2 <= beat5_cycle;
 
   // A wrong packet length is seen at its tlast, or at beat B-1 without tlast
   uint64_t length_seen = order.start_cycle + (uint64_t)std::min(order.tlast_beat, beats - 1);
@@ -656,13 +656,18 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
     if (commit_first && order.commit_cycle < decided) decided = order.commit_cycle;
   } else if (commit_in_time) {
     decided = order.commit_cycle;
-    // A field that arrives after t+10 on a beat already taken may still be folding when the
-    // checksum is decided. The specification gives no fold latency, so either outcome is allowed.
-    for (const OrderRecord::Late& late : order.late)
-      if ((int64_t)late.cycle <= decided && late.cycle > order.start_cycle + 10 &&
-          late.cycle > order.start_cycle + (uint64_t)late.beat && late.beat < kFlopBeats)
+    // A fold of a field taken in the cycle before the decision, or with the deciding commit,
+    // cannot finish in time. Between t+10 and that the specification gives no fold latency.
+    bool fold_busy = false;
+    for (const OrderRecord::Late& late : order.late) {
+      bool folded = late.cycle > order.start_cycle + (uint64_t)late.beat && late.beat < kFlopBeats;
+      if (!folded || (int64_t)late.cycle > decided) continue;
+      if ((int64_t)late.cycle + 1 >= beat5_cycle)
+        fold_busy = true;
+      else if (late.cycle > order.start_cycle + 10)
         out.fold_uncertain = true;
-    if (!payload_in)
+    }
+    if (!payload_in || fold_busy)
       out.result = kDeadline;
     else if (!seen_order_state)
       out.result = kStateResult;
