@@ -153,17 +153,18 @@ checksum example, an RFC 1624 incremental update, a handshake, in-order,
 out-of-order and overlapping data, PAWS, RST and SYN challenges, order
 results, page accounting across a sequence wrap, duplicate and partial
 ACKs, a window shrink, the FIN on the window edge, the old-ACK bound,
-readiness per type, simultaneous open and the full overlay).
+readiness per type, simultaneous open, the full overlay, and the last
+payload beat and a late-field fold on the deadline edges).
 
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A payload beat taken in the cycle the MAC accepts beat 5 is too late, so
-  the order ends DEADLINE. No test places the last beat there.
-* The fold latency of a late field is not given beyond "sampled by t+10
-  always finishes". A late field after t+10 on a beat already taken, with
-  the commit after it, could end SENT or DEADLINE. The testbench reports
-  such stimulus as an error, and no test produces it.
+* The fold latency of a late field is given only at its ends: a field
+  sampled by t+10 always finishes, and one taken in the cycle before the
+  MAC accepts beat 5, or with a commit in that cycle, ends the order
+  DEADLINE. A late field taken between those, on a beat already received,
+  with the commit after it, could end SENT or DEADLINE. The testbench
+  reports such stimulus as an error, and no test produces it.
 * A refused order is resolved at its start, so every commit, abort or late
   field after the start cycle raises a LATE_STROBE exception.
 * A wrong packet length ends the order with LENGTH even after a commit,
@@ -445,6 +446,69 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``abort_syn_received``
      - ABORT in SYN-RECEIVED must send a RST at SND.NXT (ISS + 1) and
        close the session.
+   * - ``deadline_edges``
+     - Orders built on the cycle r in which the MAC accepts beat 5, for all
+       32 pacing phases and with the MAC ready in every cycle. The last
+       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field in
+       r-1 or with the commit in r gives DEADLINE, a commit in r counts and
+       one in r+1 does not, and a field after the deciding commit is
+       ignored. Each case must also be the one the model predicts.
+   * - ``rx_window_edges``
+     - A receive window of 4,000 bytes whose right edge lies past 2^32, and
+       an ISN that wraps SND.NXT. One byte on the last SEQ of the window is
+       out of order (duplicate ACK), one on the edge and empty segments on
+       the edge or at RCV.NXT - 1 are dropped as SEQ_WINDOW with one ACK,
+       a RST on the last SEQ draws a challenge ACK, and RSTs on the edge or
+       at RCV.NXT - 1 are dropped silently. Old data draws an ACK, and a
+       segment of ten old and ten new bytes delivers the ten new ones.
+       Data with ACK = SND.NXT + 1 is not delivered. The edges are checked
+       again after RCV.NXT wraps.
+   * - ``zero_window``
+     - WINDOW 0, then the peer fills the old window. With the window at
+       zero one byte at RCV.NXT, an empty segment at RCV.NXT + 1 and a FIN
+       at RCV.NXT are each dropped as SEQ_WINDOW with one ACK, an empty
+       segment at RCV.NXT is taken without an answer, and a RST at
+       RCV.NXT + 1 is dropped silently. WINDOW 2,000 then sends a window
+       update and data is taken.
+   * - ``paws_edges``
+     - TSval one below TS.Recent and 2^31 + 1 ahead of it fail PAWS with
+       one ACK. An equal TSval passes. A newer TSval on an out-of-order
+       segment leaves TS.Recent alone, so the next in-order segment with a
+       smaller but newer TSval passes and sets it. A segment without the
+       option and one 2^31 - 1 ahead pass. Every answer carries TSecr =
+       TS.Recent. An exact RST with an old TSval closes its session.
+   * - ``dupack_rules``
+     - With nothing outstanding, ACKs on SND.UNA are not duplicates. With
+       two orders held, ACKs on SND.UNA that change the window or carry
+       data are not either. Of five true duplicates only the third starts
+       a retransmission, and TX_KIND shows one fast retransmission and no
+       RTO retransmission.
+   * - ``msg_len_ready``
+     - 62 pages held, then starts raised in the cycle in which a
+       ``MSG_LEN01`` write answers. Rewriting the same lengths changes no
+       ``order_ready`` bit and the start is SENT. Growing type 0 to four
+       pages, and changing type 1 within one page, each clear the bit of
+       the changed type in that cycle, leave the other bits alone and
+       refuse the start. Type 1 is then SENT and the session holds 64
+       pages.
+   * - ``exception_records``
+     - Four sessions closed by the peer's FIN, an exact RST, CLOSE through
+       TIME-WAIT and ABORT. Each session's STATE_CHANGE records must list
+       its transitions in order with data 0, the PEER_RST record must
+       carry SEG.SEQ, seven refused commands must give CMD_REFUSED records
+       with opcode, code and the staged ISN or receive window, and packets
+       of 5 and 10 beats for an 8-beat message must give ORDER_LENGTH
+       records carrying 5 and 10.
+   * - ``chack_shared``
+     - CHACK 5. Three in-window RSTs, three SYNs and three ACKs below
+       SND.UNA - MAX.SND.WND in one block of 1,000 TSval ticks draw exactly
+       five challenge ACKs, and every segment is counted by its reason.
+   * - ``peer_options``
+     - A peer window scale of 15 (taken as 14), a peer without window
+       scaling or timestamps, a SYN-ACK without MSS (536 is assumed) and a
+       session that does not ask for scaling. ``RB_PEER`` and
+       ``RB_SND_WND`` must match the model after the handshake and after
+       window updates of 3, 1 and 40,000.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,

@@ -161,6 +161,7 @@ void Strategy::drive(Vmtoe_top* top, uint64_t cycle) {
       delay_--;
       return;
     }
+    if (start_gate && !start_gate()) return;
     top->s_start_valid = 1;
     top->s_start_session = order.session;
     top->s_start_type = order.type;

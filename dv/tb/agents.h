@@ -168,6 +168,8 @@ class Strategy {
     }
   }
   bool hold_finish = false;
+  // When set, a start is raised only in cycles where it returns true
+  std::function<bool()> start_gate;
   void drive(Vmtoe_top* top, uint64_t cycle);
   void sample(Vmtoe_top* top, uint64_t cycle);
   void sample_results(Vmtoe_top* top, uint64_t cycle);
