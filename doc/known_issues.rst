@@ -116,8 +116,11 @@ Formal proofs not complete
 Missed cover points
 -------------------
 
-``make coverage`` reaches 97 of the 99 cover points. The 2 below are
-missed because no passing test drives their flow.
+``make coverage`` reaches 97 of the 99 cover points. The 2 below were
+missed because no passing test drove their flow. ``deadline_edges`` now
+drives both (a late field taken in the cycle before the MAC takes beat 5,
+and orders with the MAC ready in every cycle), but ``make coverage`` has
+not been rerun since it was added, so they stay listed.
 
 * ``c_deadline_fold_busy``: no order has a late field still being folded
   at its checksum request (a field taken in the cycle before the MAC

@@ -880,8 +880,9 @@ The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
 and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 2
 missed cover points are listed by name
 in the known issues, and ``make coverage`` passes only because they stand
-there. They are flows that no passing test drives: a late field still
-folding at the checksum request, and the MAC ready in every cycle.
+there. They are a late field still folding at the checksum request, and
+the MAC ready in every cycle. ``deadline_edges`` drives both flows, and
+the figures above were measured before it was added.
 
 Run time
 ~~~~~~~~
