@@ -185,6 +185,12 @@ Assumptions where the specification is open
 * A late field for beat 16 or later keeps its overlay entry until the
   order ends. The 11-entry limit is only tested with every field on its
   own beat.
+* PAWS is not applied to a RST, as in the pseudo-code of RFC 7323
+  appendix D, so an exact RST with an old TSval closes the session
+  (``paws_edges``).
+* A SYN-ACK without an MSS option gives a peer MSS of 536 (RFC 9293
+  section 3.7.1). When window scaling is not in use the scale field of
+  ``RB_PEER`` is not compared, because it may show the peer's offer.
 * The specification gives no limit for unanswered keepalives.
   ``keepalive_abort`` expects the RETRY rule of the RTO, a RST and one
   RETRY_LIMIT record.
