@@ -515,6 +515,21 @@ testbench or test, or a failed build) is an error whatever it expects.
        session that does not ask for scaling. ``RB_PEER`` and
        ``RB_SND_WND`` must match the model after the handshake and after
        window updates of 3, 1 and 40,000.
+   * - ``b2b_hostile``
+     - Eight sessions, each taking two or three segments with no gap, so
+       the second is decided before the first is written back: data then
+       a RST at the RCV.NXT it leaves (closes), data then a RST at the
+       RCV.NXT from before it (challenge), an exact RST then data (dropped
+       as STATE), a SYN, a stale TSval or an ACK beyond SND.NXT then data
+       (the data is taken), two segments then a RST at their end, and an
+       in-window RST then data. States, drop counters and good bytes must
+       match the model.
+   * - ``option_parsing``
+     - SYN-ACKs with MSS given twice and TS given twice (the last counts),
+       a window scale of length 4 (skipped) and options after EOL
+       (ignored). ``RB_PEER``, TS.Recent and the settled header layout must
+       follow those rules. Data segments with two TS options are judged on
+       the second, and a stale TS option after EOL does not fail PAWS.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,

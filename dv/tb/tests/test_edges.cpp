@@ -702,6 +702,191 @@ static void peer_options(Bench& bench) {
   bench.finish();
 }
 
+// Hostile segments back to back with data of their own session, so the second is decided on
+// state the first has not yet written back
+static void b2b_hostile(Bench& bench) {
+  bring_up(bench, {0, 1, 2, 3, 4, 5, 6, 7});
+  expect_peer_warnings(bench);
+  for (int s = 0; s < 8; s++) bench.peer.session(s).auto_close = false;
+
+  auto data = [&](int s, size_t n) { return peer_data(bench, s, random_bytes(bench, n), bench.peer.session(s).snd_nxt); };
+  auto rst_at = [&](int s, uint32_t seq) { return bench.peer.make_segment_at(s, seq, kRst | kAck, {}); };
+  auto send = [&](int s, std::vector<Frame> frames, const char* what) {
+    for (const Frame& f : frames) bench.peer.send_frame(s, f, 0);
+    bench.run_until([&] { return bench.mac_rx.idle(); }, 2000, what);
+    bench.settle(300);
+  };
+  auto expect_state = [&](int s, int state, const char* what) {
+    if (bench.model.sessions[s].state != state)
+      bench.fail("%s: model in %s, expected %s", what, state_name(bench.model.sessions[s].state), state_name(state));
+    bench.check_session(s, what);
+  };
+
+  // Data, then a RST exactly at the RCV.NXT that data leaves
+  {
+    Frame d = data(0, 100);
+    send(0, {d, rst_at(0, bench.peer.session(0).snd_nxt)}, "data then exact RST");
+    bench.peer.session(0).state = Peer::kClosed;
+    expect_state(0, kClosed, "data then exact RST");
+  }
+  // Data, then a RST at the RCV.NXT from before the data, now in window but not exact
+  {
+    uint32_t before = bench.peer.session(1).snd_nxt;
+    Frame d = data(1, 100);
+    send(1, {d, rst_at(1, before)}, "data then stale RST");
+    expect_state(1, kEstablished, "data then stale RST");
+  }
+  // An exact RST, then data that finds the session closed
+  {
+    Peer::Session& p = bench.peer.session(2);
+    Frame late = bench.peer.make_segment_at(2, p.snd_nxt, kAck | kPsh, random_bytes(bench, 100));
+    send(2, {rst_at(2, p.snd_nxt), late}, "exact RST then data");
+    p.state = Peer::kClosed;
+    expect_state(2, kClosed, "exact RST then data");
+  }
+  // A SYN at RCV.NXT, then data
+  {
+    Frame syn = bench.peer.make_segment(3, kSyn | kAck, {});
+    Frame d = data(3, 100);
+    send(3, {syn, d}, "SYN then data");
+    expect_state(3, kEstablished, "SYN then data");
+  }
+  // A stale timestamp, then data
+  {
+    Frame stale = bench.peer.make_segment(4, kAck, {});
+    stale.options.tsval = bench.model.sessions[4].ts_recent - 5;
+    Frame d = data(4, 100);
+    send(4, {stale, d}, "stale TSval then data");
+    expect_state(4, kEstablished, "stale TSval then data");
+  }
+  // An ACK beyond SND.NXT, then data
+  {
+    Frame beyond = bench.peer.make_segment(5, kAck, {});
+    beyond.ack = bench.model.sessions[5].snd_nxt + 1;
+    Frame d = data(5, 100);
+    send(5, {beyond, d}, "ACK beyond SND.NXT then data");
+    expect_state(5, kEstablished, "ACK beyond SND.NXT then data");
+  }
+  // Two data segments, then a RST exactly at their end
+  {
+    Frame d1 = data(6, 60);
+    Frame d2 = data(6, 60);
+    send(6, {d1, d2, rst_at(6, bench.peer.session(6).snd_nxt)}, "two segments then exact RST");
+    bench.peer.session(6).state = Peer::kClosed;
+    expect_state(6, kClosed, "two segments then exact RST");
+  }
+  // A RST in window but not exact, then data
+  {
+    Frame rst = rst_at(7, bench.peer.session(7).snd_nxt + 100);
+    Frame d = data(7, 100);
+    send(7, {rst, d}, "in-window RST then data");
+    expect_state(7, kEstablished, "in-window RST then data");
+  }
+
+  // The open sessions still carry orders and data
+  for (int s : {1, 3, 4, 5, 7}) {
+    run_order(bench, make_order(bench, s, 0, 3), 40);
+    bench.peer.send_data(s, random_bytes(bench, 80), 80);
+  }
+  bench.settle(300);
+  check_drop_counters(bench, "back-to-back hostile segments");
+  bench.finish();
+}
+
+// Option rules of the interface specification: the last of a repeated option wins, a known option
+// of the wrong length is skipped and nothing after EOL counts
+static void option_parsing(Bench& bench) {
+  bench.reset(8);
+  bench.configure_global();
+  expect_peer_warnings(bench);
+  bench.expect_warning("Non-zero header padding");
+  auto put32 = [](Bytes& b, uint32_t v) {
+    for (int i = 3; i >= 0; i--) b.push_back((uint8_t)(v >> (8 * i)));
+  };
+  auto ts = [&](Bytes& b, uint32_t tsval, uint32_t tsecr) {
+    b.insert(b.end(), {1, 1, 8, 10});
+    put32(b, tsval);
+    put32(b, tsecr);
+  };
+  uint32_t stale_tsval = 0, last_tsval = 0;
+  bench.peer.peer_filter = [&](int s, Frame& f) {
+    if (!(f.flags & kSyn)) return Peer::kPass;
+    Bytes o;
+    if (s == 0) {
+      // MSS 1000 then 1300, WS 7, TS twice with the newer value last
+      o = {2, 4, 0x03, 0xe8, 2, 4, 0x05, 0x14, 1, 3, 3, 7};
+      stale_tsval = f.options.tsval - 50;
+      last_tsval = f.options.tsval;
+      ts(o, stale_tsval, f.options.tsecr);
+      ts(o, last_tsval, f.options.tsecr);
+    } else if (s == 1) {
+      // MSS 1400, a window scale of length 4, TS
+      o = {2, 4, 0x05, 0x78, 3, 4, 5, 0};
+      ts(o, f.options.tsval, f.options.tsecr);
+    } else {
+      // MSS 1200, EOL, then a window scale and TS that must be ignored
+      o = {2, 4, 0x04, 0xb0, 0, 3, 3, 7};
+      ts(o, f.options.tsval, f.options.tsecr);
+    }
+    f.raw_options = o;
+    return Peer::kPass;
+  };
+  for (int s = 0; s < 3; s++) {
+    SessionSetup setup = bench.default_setup(s);
+    if (s == 0) setup.peer.wscale = 7;
+    if (s >= 1) setup.peer.offer_wscale = false;
+    if (s == 2) setup.peer.offer_ts = false;
+    bench.open_session(s, setup);
+  }
+  bench.peer.peer_filter = nullptr;
+  bench.settle(100);
+
+  struct Expect {
+    uint32_t mss, shift;
+    bool ws, ts;
+  };
+  const Expect expect[3] = {{1300, 7, true, true}, {1400, 0, false, true}, {1200, 0, false, false}};
+  for (int s = 0; s < 3; s++) {
+    const SessionModel& m = bench.model.sessions[s];
+    const Expect& e = expect[s];
+    if (m.peer_mss != e.mss || m.snd_shift != e.shift || m.ws_on != e.ws || m.ts_on != e.ts)
+      bench.fail("session %d: model took MSS %u shift %u scaling %d timestamps %d from the SYN-ACK", s, m.peer_mss,
+                 m.snd_shift, m.ws_on, m.ts_on);
+    uint32_t peer = e.mss | e.shift << 16 | (e.ws ? 1u << 20 : 0) | (e.ts ? 1u << 21 : 0);
+    uint32_t mask = e.ws ? ~0u : ~(15u << 16);
+    Readback r = bench.readback(s);
+    if ((r.peer & mask) != (peer & mask)) bench.fail("session %d: RB_PEER 0x%08x, expected 0x%08x", s, r.peer, peer);
+  }
+  if (bench.model.sessions[0].ts_recent != last_tsval)
+    bench.fail("model TS.Recent %u, the last TS option carried %u", bench.model.sessions[0].ts_recent, last_tsval);
+  bench.check_session(0, "repeated options in the SYN-ACK");
+
+  // Data with two TS options: the second decides PAWS and TS.Recent
+  const SessionModel& m0 = bench.model.sessions[0];
+  for (int order = 0; order < 2; order++) {
+    uint32_t recent = m0.ts_recent;
+    Frame f = peer_data(bench, 0, random_bytes(bench, 40), bench.peer.session(0).snd_nxt);
+    Bytes o;
+    ts(o, order ? recent - 20 : recent + 30, 0);
+    ts(o, order ? recent + 10 : recent + 5, 0);
+    f.raw_options = o;
+    uint32_t expected = recent + (order ? 10 : 5);
+    rx_case(bench, 0, order ? "stale TS then a newer one" : "newer TS then a smaller newer one", f, kDropNone, 1);
+    if (m0.ts_recent != expected) bench.fail("model TS.Recent %u, expected %u", m0.ts_recent, expected);
+  }
+
+  // A stale TS option after EOL is not an option, so the segment passes
+  Frame f = peer_data(bench, 1, random_bytes(bench, 40), bench.peer.session(1).snd_nxt);
+  Bytes o = {0, 0, 0, 0};
+  ts(o, bench.model.sessions[1].ts_recent - 1000, 0);
+  f.raw_options = o;
+  rx_case(bench, 1, "stale TS after EOL", f, kDropNone, 1);
+
+  for (int s = 0; s < 3; s++) run_order(bench, make_order(bench, s, 0, 3), 60);
+  check_drop_counters(bench, "option parsing");
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -714,6 +899,8 @@ struct Register {
     register_test("exception_records", exception_records);
     register_test("chack_shared", chack_shared);
     register_test("peer_options", peer_options);
+    register_test("b2b_hostile", b2b_hostile);
+    register_test("option_parsing", option_parsing);
   }
 } registration;
 }  // namespace
