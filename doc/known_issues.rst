@@ -20,6 +20,16 @@ Every unit testbench and every top-level test passes, except:
   with the SYN's options in its header, so the frame engine must also
   drop the options of a RST built from that slot.
 
+* ``syn_sent_edges``: the RST that answers an unacceptable SYN-ACK in
+  SYN-SENT (ACK at or below ISS, or beyond SND.NXT) has the right SEQ and
+  flags but a 74-byte header that still carries the SYN's options (NOP,
+  NOP, TS, MSS, NOP, WS), and tshark reports an MSS option on a non-SYN
+  segment. RFC 9293 section 3.10.7.3 calls for <SEQ=SEG.ACK><CTL=RST>, and
+  the interface specification allows options only on the SYN and NOP,
+  NOP, TS once timestamps are agreed. The RST is built from the SYN slot,
+  so the frame engine must drop that slot's options for a RST, as for the
+  RST that ``abort_syn_received`` is missing.
+
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
 handshake. The same check on the RTL in Icarus (``make reset-x``, run by

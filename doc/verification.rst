@@ -530,6 +530,12 @@ testbench or test, or a failed build) is an error whatever it expects.
        (ignored). ``RB_PEER``, TS.Recent and the settled header layout must
        follow those rules. Data segments with two TS options are judged on
        the second, and a stale TS option after EOL does not fail PAWS.
+   * - ``syn_sent_edges``
+     - In SYN-SENT, SYN-ACKs with ACK = ISS and ACK = SND.NXT + 1 must each
+       draw one <SEQ=SEG.ACK><CTL=RST> with a plain 54-byte header, a RST
+       with a bad ACK, a RST without ACK and an ACK without SYN must be
+       dropped silently, and the session must stay in SYN-SENT and then
+       open normally when the peer answers the SYN sent again.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -1080,8 +1086,9 @@ testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
 Status
 ------
 
-Every test in the list passes except ``abort_syn_received``, which is
-marked ``fail`` and stands in the known issues.
+Every test in the list passes except ``abort_syn_received`` and
+``syn_sent_edges``, which are marked ``fail`` and stand in the known
+issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every

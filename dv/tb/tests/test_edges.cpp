@@ -887,6 +887,66 @@ static void option_parsing(Bench& bench) {
   bench.finish();
 }
 
+// RFC 9293 section 3.10.7.3: unacceptable segments in SYN-SENT
+static void syn_sent_edges(Bench& bench) {
+  bench.rto_min = bench.rto_init = 1000;
+  bench.rto_max = 200000;
+  bench.reset(8);
+  bench.configure_global();
+  expect_peer_warnings(bench);
+  const int s = 0;
+  bench.configure_session(s, bench.default_setup(s));
+  Peer::Session& p = bench.peer.session(s);
+  p.answer_syn = false;
+  bench.command(s, reg::kCmdInsert);
+  bench.command(s, reg::kCmdOpen);
+  bench.run_until([&] { return !bench.tx_log.empty(); }, 5000, "SYN");
+  bench.settle(50);
+  const SessionModel& m = bench.model.sessions[s];
+  const uint32_t iss = m.iss;
+
+  // Each case: the drop reason, and the RST it owes, if any, as <SEQ=SEG.ACK><CTL=RST>
+  auto syn_sent_case = [&](const char* what, uint8_t flags, uint32_t ack, int reason, bool rst) {
+    Frame f = bench.peer.make_segment_at(s, p.iss, flags, {});
+    f.ack = ack;
+    if (flags & kSyn) {
+      f.options.has_mss = true;
+      f.options.mss = p.cfg.mss;
+    }
+    uint64_t before = bench.model.drop_counts[reason];
+    size_t mark = bench.tx_log.size();
+    bench.peer.send_frame(s, f);
+    bench.run_until([&] { return bench.mac_rx.idle(); }, 2000, what);
+    bench.settle(300);
+    if (bench.model.drop_counts[reason] != before + 1) bench.fail("%s: model did not drop it as %s", what, drop_name(reason));
+    Answers a = answers_since(bench, s, mark);
+    if (a.count() != (rst ? 1u : 0u)) bench.fail("%s: %zu engine frames, expected %d", what, a.count(), rst ? 1 : 0);
+    for (const Frame& r : a.frames)
+      if (r.flags != kRst || r.seq != ack || !r.payload.empty())
+        bench.fail("%s: answer %s SEQ %u, expected RST alone with SEQ %u", what, flags_text(r.flags).c_str(), r.seq, ack);
+    if (m.state != kSynSent) bench.fail("%s: model left SYN-SENT", what);
+  };
+  syn_sent_case("SYN-ACK with ACK = ISS", kSyn | kAck, iss, kDropAckInvalid, true);
+  syn_sent_case("SYN-ACK with ACK = SND.NXT + 1", kSyn | kAck, iss + 2, kDropAckInvalid, true);
+  syn_sent_case("RST with ACK = SND.NXT + 1", kRst | kAck, iss + 2, kDropAckInvalid, false);
+  syn_sent_case("RST without ACK", kRst, 0, kDropRstInvalid, false);
+  syn_sent_case("ACK of the SYN without SYN", kAck, iss + 1, kDropState, false);
+  bench.check_session(s, "still in SYN-SENT");
+
+  // The peer took our RSTs for its own connection, so it listens again and answers the SYN sent
+  // again. The connection then carries an order and data.
+  p.state = Peer::kListen;
+  p.rst_received = false;
+  p.answer_syn = true;
+  bench.run_until([&] { return m.state == kEstablished && bench.ready_all(s); }, 40000, "established");
+  bench.settle(100);
+  run_order(bench, make_order(bench, s, 0, 3), 60);
+  bench.peer.send_data(s, random_bytes(bench, 100), 100);
+  bench.settle(300);
+  check_drop_counters(bench, "SYN-SENT edges");
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -901,6 +961,7 @@ struct Register {
     register_test("peer_options", peer_options);
     register_test("b2b_hostile", b2b_hostile);
     register_test("option_parsing", option_parsing);
+    register_test("syn_sent_edges", syn_sent_edges);
   }
 } registration;
 }  // namespace
