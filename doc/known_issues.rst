@@ -24,7 +24,8 @@ Every unit testbench and every top-level test passes, except:
   SYN-SENT (ACK at or below ISS, or beyond SND.NXT) has the right SEQ and
   flags but a 74-byte header that still carries the SYN's options (NOP,
   NOP, TS, MSS, NOP, WS), and tshark reports an MSS option on a non-SYN
-  segment. RFC 9293 section 3.10.7.3 calls for <SEQ=SEG.ACK><CTL=RST>, and
+  segment. The RST for an ACK at ISS in SYN-RECEIVED carries the rebuilt
+  SYN slot's options the same way (70 bytes). RFC 9293 section 3.10.7.3 calls for <SEQ=SEG.ACK><CTL=RST>, and
   the interface specification allows options only on the SYN and NOP,
   NOP, TS once timestamps are agreed. The RST is built from the SYN slot,
   so the frame engine must drop that slot's options for a RST, as for the

@@ -535,7 +535,15 @@ testbench or test, or a failed build) is an error whatever it expects.
        draw one <SEQ=SEG.ACK><CTL=RST> with a plain 54-byte header, a RST
        with a bad ACK, a RST without ACK and an ACK without SYN must be
        dropped silently, and the session must stay in SYN-SENT and then
-       open normally when the peer answers the SYN sent again.
+       open normally when the peer answers the SYN sent again. On a second
+       session in SYN-RECEIVED an ACK at ISS must draw the same kind of
+       RST.
+   * - ``syn_received_edges``
+     - After a crossed SYN with timestamps, data outside the window, an ACK
+       beyond SND.NXT, a stale TSval and the peer's SYN sent again must
+       each draw exactly one SYN-ACK (SEQ = ISS, ACK = RCV.NXT) and leave
+       the session in SYN-RECEIVED. The ACK of our SYN then establishes
+       it, and it carries an order and data.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,

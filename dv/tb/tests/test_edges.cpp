@@ -77,6 +77,44 @@ void set_window(Bench& bench, int s, uint32_t bytes) {
   bench.command(s, reg::kCmdWindow);
 }
 
+// Opens session s against a peer that does not answer, then crosses the engine's SYN with the
+// peer's own SYN carrying MSS and timestamps, and waits for the engine's SYN-ACK
+void cross_syn(Bench& bench, int s) {
+  bench.configure_session(s, bench.default_setup(s));
+  Peer::Session& p = bench.peer.session(s);
+  p.answer_syn = false;
+  bool syn_seen = false, synack_seen = false;
+  uint32_t syn_tsval = 0;
+  bench.peer.on_engine_frame = [&](int session, const Frame& f, uint64_t) {
+    if (session != s || !(f.flags & kSyn)) return;
+    if (f.flags & kAck)
+      synack_seen = true;
+    else if (!syn_seen)
+      syn_seen = true, syn_tsval = f.options.tsval;
+  };
+  bench.command(s, reg::kCmdInsert);
+  bench.command(s, reg::kCmdOpen);
+  bench.run_until([&] { return syn_seen; }, 5000, "SYN");
+  const SessionModel& m = bench.model.sessions[s];
+  p.irs = m.iss;
+  p.rcv_nxt = m.iss + 1;
+  p.ts_on = true;
+  p.ts_recent = syn_tsval;
+  p.ws_on = false;
+  p.engine_shift = 0;
+  Frame syn = bench.peer.make_segment_at(s, p.iss, kSyn, {});
+  syn.ack = 0;
+  syn.options.has_mss = true;
+  syn.options.mss = p.cfg.mss;
+  p.snd_nxt = p.iss + 1;
+  p.state = Peer::kSynReceived;
+  bench.peer.send_frame(s, syn);
+  bench.run_until([&] { return synack_seen; }, 5000, "SYN-ACK from SYN-RECEIVED");
+  bench.peer.on_engine_frame = nullptr;
+  bench.settle(100);
+  if (m.state != kSynReceived) bench.fail("session %d: model in %s after the crossed SYN", s, state_name(m.state));
+}
+
 }  // namespace
 
 // Deadline table at its edges: payload in by r-2, a fold from r-1, a commit in r and in r+1
@@ -933,6 +971,25 @@ static void syn_sent_edges(Bench& bench) {
   syn_sent_case("ACK of the SYN without SYN", kAck, iss + 1, kDropState, false);
   bench.check_session(s, "still in SYN-SENT");
 
+  // In SYN-RECEIVED an ACK at or below ISS draws <SEQ=SEG.ACK><CTL=RST> as well
+  cross_syn(bench, 1);
+  {
+    const SessionModel& m1 = bench.model.sessions[1];
+    Frame low = bench.peer.make_segment(1, kAck, {});
+    low.ack = m1.iss;
+    size_t mark = bench.tx_log.size();
+    bench.peer.send_frame(1, low);
+    bench.run_until([&] { return bench.mac_rx.idle(); }, 2000, "ACK = ISS in SYN-RECEIVED");
+    bench.settle(300);
+    Answers a = answers_since(bench, 1, mark);
+    if (a.count() != 1 || a.frames[0].flags != kRst || a.frames[0].seq != m1.iss)
+      bench.fail("ACK = ISS in SYN-RECEIVED: %zu frames, expected one RST with SEQ %u", a.count(), m1.iss);
+    if (m1.state != kSynReceived) bench.fail("model left SYN-RECEIVED on ACK = ISS");
+    bench.peer.session(1).state = Peer::kEstablished;
+    bench.peer.send_ack(1);
+    bench.run_until([&] { return m1.state == kEstablished && bench.ready_all(1); }, 20000, "session 1 established");
+  }
+
   // The peer took our RSTs for its own connection, so it listens again and answers the SYN sent
   // again. The connection then carries an order and data.
   p.state = Peer::kListen;
@@ -944,6 +1001,59 @@ static void syn_sent_edges(Bench& bench) {
   bench.peer.send_data(s, random_bytes(bench, 100), 100);
   bench.settle(300);
   check_drop_counters(bench, "SYN-SENT edges");
+  bench.finish();
+}
+
+// SYN-RECEIVED rules of the interface specification: what would draw an ACK draws the SYN-ACK
+static void syn_received_edges(Bench& bench) {
+  bench.rto_min = bench.rto_init = 100000;
+  bench.rto_max = 200000;
+  bench.reset(8);
+  bench.configure_global();
+  expect_peer_warnings(bench);
+  const int s = 0;
+  cross_syn(bench, s);
+  const SessionModel& m = bench.model.sessions[s];
+  Peer::Session& p = bench.peer.session(s);
+
+  auto synack_case = [&](const char* what, Frame f, int reason) {
+    uint64_t before = bench.model.drop_counts[reason];
+    size_t mark = bench.tx_log.size();
+    bench.peer.send_frame(s, f);
+    bench.run_until([&] { return bench.mac_rx.idle(); }, 2000, what);
+    bench.settle(300);
+    if (bench.model.drop_counts[reason] != before + 1) bench.fail("%s: model did not drop it as %s", what, drop_name(reason));
+    Answers a = answers_since(bench, s, mark);
+    if (a.count() != 1) bench.fail("%s: %zu engine frames, expected one SYN-ACK", what, a.count());
+    for (const Frame& r : a.frames)
+      if (r.flags != (kSyn | kAck) || r.seq != m.iss || r.ack != m.rcv_nxt)
+        bench.fail("%s: answer %s SEQ %u ACK %u, expected SYN-ACK with %u and %u", what, flags_text(r.flags).c_str(),
+                   r.seq, r.ack, m.iss, m.rcv_nxt);
+    if (m.state != kSynReceived) bench.fail("%s: model left SYN-RECEIVED", what);
+  };
+  Frame outside = bench.peer.make_segment_at(s, m.rcv_nxt + m.rcv_window() + 100, kAck | kPsh, random_bytes(bench, 20));
+  synack_case("data outside the window", outside, kDropSeqWindow);
+  Frame beyond = bench.peer.make_segment(s, kAck, {});
+  beyond.ack = m.iss + 2;
+  synack_case("ACK beyond SND.NXT", beyond, kDropAckInvalid);
+  Frame stale = bench.peer.make_segment(s, kAck, {});
+  stale.options.tsval = m.ts_recent - 5;
+  synack_case("stale TSval", stale, kDropPaws);
+  Frame again = bench.peer.make_segment_at(s, p.iss, kSyn, {});
+  again.ack = 0;
+  again.options.has_mss = true;
+  again.options.mss = p.cfg.mss;
+  synack_case("the peer's SYN again", again, kDropSeqWindow);
+  bench.check_session(s, "still in SYN-RECEIVED");
+
+  // The ACK of our SYN establishes the connection
+  bench.peer.send_ack(s);
+  bench.run_until([&] { return m.state == kEstablished && bench.ready_all(s); }, 20000, "established");
+  bench.settle(100);
+  run_order(bench, make_order(bench, s, 0, 3), 60);
+  bench.peer.send_data(s, random_bytes(bench, 100), 100);
+  bench.settle(300);
+  check_drop_counters(bench, "SYN-RECEIVED edges");
   bench.finish();
 }
 
@@ -962,6 +1072,7 @@ struct Register {
     register_test("b2b_hostile", b2b_hostile);
     register_test("option_parsing", option_parsing);
     register_test("syn_sent_edges", syn_sent_edges);
+    register_test("syn_received_edges", syn_received_edges);
   }
 } registration;
 }  // namespace
