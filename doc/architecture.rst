@@ -837,7 +837,11 @@ whichever module is built a maximum input and output delay of 600 ps (20%
 of the cycle, for the flops and wire outside the block) and a minimum of
 zero. Hold at the inputs is therefore checked against a change right after
 the edge, and the flow's hold repair fixes it. There are no timing
-exceptions.
+exceptions. A unit whose inputs fan out to hundreds of flops (``mtoe_regs``
+reads every session's published state, for example) needs more hold
+buffers than the 20 % of its instances that the flow's repair after clock
+tree synthesis allows by default, so ``syn/cts_repair.tcl`` runs the same
+repair with a budget of 100 %.
 
 ``make synth`` keeps each unit of ``mtoe_top`` as its own module, so Yosys
 counts cells by unit, and OpenSTA times the netlist before placement with
