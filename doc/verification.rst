@@ -988,6 +988,10 @@ status. One test runs with ``run_tests.py --only NAME --seed N`` (add
 ``--frames K`` or ``--timeout 0`` for long runs, and ``--tb`` to use a
 testbench already built). ``make unit-NAME`` builds and runs one unit
 testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
+To trace a divergence late in a long fuzz run, ``mtoe_tb --test fuzz
+--verbose-from N`` (with ``MTOE_FUZZ_SCRIPT`` set to
+``dv/scripts/fuzz_frames.py``) prints the model's verdict on every
+received frame and every transmitted frame from fuzz frame N on.
 ``BUILD`` sets the build folder. Logs and captures go to
 ``$(BUILD)/verif/run`` and unit logs to ``$(BUILD)/unit/NAME``.
 

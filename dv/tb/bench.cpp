@@ -461,6 +461,8 @@ void Bench::on_tx_frame(const MacTx::TxFrame& raw) {
   }
   tx_log.push_back(f);
   tx_log_cycle.push_back(raw.first_valid_cycle);
+  note("tx frame: session %d %s SEQ %u ACK %u, %zu bytes of payload", s, flags_text(f.flags).c_str(), f.seq, f.ack,
+       f.payload.size());
   check_engine_frame(s, f, raw, was_order);
   peer.from_engine(f, cycle);
 }
@@ -603,6 +605,10 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
       fail("session %d: data frame SEQ %u len %zu matches no unacknowledged segment (SND.UNA %u, before the last "
            "ACK %u, which entered %lld cycles before the first beat)",
            s, f.seq, f.payload.size(), m.snd_una, old_snd_una_[s], (long long)(cycle_of_frame - snd_una_moved_[s]));
+      std::string held;
+      for (const Segment& segment : m.segments) held += " " + std::to_string(segment.seq) + "+" + std::to_string(segment.len);
+      printf("  model segments:%s\n  SND.NXT %u, payload %s\n", held.empty() ? " none" : held.c_str(), m.snd_nxt,
+             hex_dump(f.payload).c_str());
       return;
     }
     // Every byte against the committed stream at its SEQ, which may wrap past 2^32

@@ -26,6 +26,8 @@ struct Options {
   uint64_t max_cycles = 2000000;
   std::string out_dir = ".";
   bool verbose = false;
+  // Fuzz frame from which verbose notes start
+  uint64_t verbose_from = UINT64_MAX;
 };
 
 struct TestAbort {

@@ -25,7 +25,7 @@ std::vector<std::string> test_names() {
 }
 
 static void usage() {
-  printf("usage: mtoe_tb --test NAME [--seed N] [--frames N] [--max-cycles N] [--out DIR] [-v]\n");
+  printf("usage: mtoe_tb --test NAME [--seed N] [--frames N] [--max-cycles N] [--out DIR] [-v] [--verbose-from FRAME]\n");
   printf("tests:");
   for (const std::string& name : test_names()) printf(" %s", name.c_str());
   printf("\n");
@@ -55,6 +55,8 @@ int main(int argc, char** argv) {
       options.out_dir = value();
     else if (arg == "-v")
       options.verbose = true;
+    else if (arg == "--verbose-from")
+      options.verbose_from = strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--list") {
       for (const std::string& name : test_names()) printf("%s\n", name.c_str());
       return 0;

@@ -164,6 +164,7 @@ static void fuzz(Bench& bench) {
     batch.front().gap = 16;
 
     uint64_t first = i;
+    if (i >= bench.options.verbose_from) bench.options.verbose = true;
     std::string last_kind;
     for (Planned& planned : batch) {
       std::string kind = "lead";
