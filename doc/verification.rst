@@ -178,6 +178,14 @@ Assumptions where the specification is open
   The testbench accepts that for a segment that was the first
   unacknowledged one before the latest ACK, when the frame starts at most
   1,000 cycles after that ACK entered, and compares its bytes as usual.
+* A retransmission granted before a received segment closes its session
+  is sent whole, as for a peer RST while a retransmission is sent. The
+  model keeps the segments that the session held at the close, and the
+  testbench accepts a retransmission of one of them, with its bytes
+  compared as usual, when beat 0 is presented at most one cycle after the
+  close is published (L + 8 or L + 9). Beat 0 comes at least two cycles
+  after the grant, so such a frame was granted while the session was
+  still open.
 * The specification gives no reclaim latency, so the end-of-check
   comparison of FREE_PAGES with the model polls for up to 2,000 cycles
   before it fails. An ACK can enter while the readback command runs.
@@ -420,6 +428,14 @@ testbench or test, or a failed build) is an error whatever it expects.
      - ABORT while the RTO retransmission of a 1,024-byte segment is on the
        wire, then an order on another session cuts that frame. FREE_PAGES
        must match the model, and the slot reopens and carries an order.
+   * - ``rst_before_rtx``
+     - Sixteen rounds of a 24-byte order lost on its way to the peer,
+       three duplicate ACKs and an exact RST 0 to 7 idle cycles after the
+       third, with and without the timestamp option. The fast
+       retransmission must go out in every round with the committed
+       bytes, although the RST has already entered in some rounds and is
+       decided just after the grant in all of them. The session must then
+       read back CLOSED with the model's free pages.
    * - ``cut_withdrawn``
      - An out-of-order segment owes a duplicate ACK, and an order starts 0
        to 27 cycles after it. When the order met no beat of the duplicate

@@ -159,6 +159,7 @@ void Bench::reset(int cycles) {
   for (int s = 0; s < kSessions; s++) {
     expected_rst[s].clear();
     fast_owed[s] = false;
+    close_published[s] = 0;
   }
   orders.clear();
   order_frame_ = -1;
@@ -203,11 +204,14 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
   }
   RxOutcome out = model.receive(entered.frame.bytes, entered.frame.bad);
   // Events are taken in even cycles, so the change lands 8 or 9 cycles after the last beat
+  uint64_t last = entered.last_cycle;
+  uint64_t published = last + 8 + ((last - reset_end_cycle_) & 1);
   if (out.session >= 0 && (out.state_after != out.state_before ||
-                           model.sessions[out.session].snd_limit() != limit_before[out.session])) {
-    uint64_t last = entered.last_cycle;
-    int64_t from = (int64_t)(last + 8 + ((last - reset_end_cycle_) & 1));
-    model.publish(out.session, from, out.state_before, limit_before[out.session]);
+                           model.sessions[out.session].snd_limit() != limit_before[out.session]))
+    model.publish(out.session, (int64_t)published, out.state_before, limit_before[out.session]);
+  if (out.session >= 0 && out.state_before != kClosed && out.state_after == kClosed) {
+    close_published[out.session] = published;
+    fast_owed[out.session] = false;
   }
   if (out.session >= 0 && model.sessions[out.session].snd_una != una_before[out.session]) {
     old_snd_una_[out.session] = una_before[out.session];
@@ -588,6 +592,18 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
       for (const Segment& segment : closed_segments[s])
         if (segment.seq == f.seq && segment.data == f.payload) {
           retransmissions.push_back({s, f.seq, cycle_of_frame, false});
+          return;
+        }
+    }
+    // A retransmission granted before a received segment's close is published is sent whole.
+    // Beat 0 comes at least two cycles after the grant, so a frame that starts by the published
+    // cycle plus one was granted while the session was still open.
+    if (!match && m.state == kClosed && cycle_of_frame < close_published[s] + kGrantToFirstBeat) {
+      for (const Segment& segment : m.segments_at_close)
+        if (segment.seq == f.seq && segment.data == f.payload) {
+          retransmissions.push_back({s, f.seq, cycle_of_frame, false});
+          note("session %d: retransmission of SEQ %u, beat 0 at %lld cycles from the published close", s, f.seq,
+               (long long)(cycle_of_frame - close_published[s]));
           return;
         }
     }

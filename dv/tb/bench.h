@@ -152,6 +152,9 @@ class Bench {
   uint64_t stale_retransmissions = 0;
   static constexpr uint64_t kStaleRetransmitCycles = 1000;
   std::vector<uint32_t> expected_rst[model::kSessions];
+  // Cycle in which the latest close by a received segment was published, per session
+  uint64_t close_published[model::kSessions] = {};
+  static constexpr uint64_t kGrantToFirstBeat = 2;
 
   // Settings tests change
   std::vector<int> tolerated_results;

@@ -258,6 +258,36 @@ static void orders_and_buffer() {
   CHECK(m.pages_in_use() == 0 && !m.recovering);
 }
 
+// An exact RST frees the list, but the segments held at that moment are kept for a retransmission
+// granted before the close took effect
+static void close_with_segments() {
+  Fixture x;
+  x.establish(60000);
+  SessionModel& m = x.engine.sessions[0];
+  OrderRecord o;
+  o.session = 0;
+  o.type = 0;
+  o.start_cycle = 100;
+  o.payload_beats = 8;
+  o.tlast_beat = 7;
+  o.last_beat_cycle = 107;
+  o.commit_cycle = 108;
+  o.payload = Bytes(64, 0x5a);
+  uint32_t first = m.snd_nxt;
+  CHECK(x.engine.resolve(o, 112, true).result == kSent);
+  CHECK(x.engine.resolve(o, 112, true).result == kSent);
+
+  Frame rst = x.base;
+  rst.flags = kRst;
+  rst.seq = m.rcv_nxt;
+  CHECK(x.send(rst).reset && m.state == kClosed);
+  CHECK(m.segments.empty() && m.pages_in_use() == 0 && x.engine.free_pages() == kPages);
+  CHECK(m.segments_at_close.size() == 2 && m.segments_at_close[0].seq == first &&
+        m.segments_at_close[1].seq == first + 64 && m.segments_at_close[1].data == o.payload);
+  x.engine.open(0);
+  CHECK(m.segments_at_close.empty());
+}
+
 // Drop reasons in code order, with TRUNCATED third
 static void drop_order() {
   Fixture x;
@@ -375,6 +405,7 @@ int main() {
   drop_order();
   handshake_and_receive();
   orders_and_buffer();
+  close_with_segments();
   window_and_ready();
   simultaneous_open();
   overlay();

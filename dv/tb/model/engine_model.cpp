@@ -87,6 +87,7 @@ int EngineModel::open(int s) {
   m.snd_shift = 0;
   m.rcv_shift = 0;
   m.segments.clear();
+  m.segments_at_close.clear();
   m.committed.clear();
   m.edges.clear();
   m.rcv_nxt = 0;
@@ -144,6 +145,7 @@ int EngineModel::abort(int s, bool* rst_sent, uint32_t* rst_seq) {
 
 void EngineModel::close_session(SessionModel& m) {
   m.state = kClosed;
+  m.segments_at_close = std::move(m.segments);
   m.segments.clear();
   m.templates_built = false;
   m.recovering = false;

@@ -169,6 +169,8 @@ struct SessionModel {
 
   uint16_t ip_id = 0;
   std::deque<Segment> segments;
+  // Segments held when the session last went to CLOSED
+  std::deque<Segment> segments_at_close;
   Bytes delivered;
   // Every committed byte since OPEN, the first at SEQ ISN + 1
   Bytes committed;
