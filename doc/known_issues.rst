@@ -70,12 +70,15 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
-* The fuzz target of 200,000 frames is met on seed 1 only. Seed 2 passes
-  103,000 frames, past the exact peer RST at frames 102,080 to 102,082,
-  and at 200,000 frames stops at frames 191,162 to 191,164: session 0
-  sends a 24-byte data frame at SND.UNA that matches no segment the model
-  holds. The cause is not yet known. CI runs two seeds of 15,000 frames,
-  which pass.
+* The fuzz target of 200,000 frames is checked outside CI by
+  ``make -C dv/tb fuzz-long`` on seeds 1 and 2, which both pass, and seed
+  3 passed one run of the same length. CI runs seeds 1 and 2 at 15,000
+  frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
+  peer RST entered 6 cycles before session 0's RTO retransmission of a
+  24-byte segment started. The engine had granted that retransmission
+  before the RST took effect and sent it whole, as specified, but the
+  model had already dropped the segment when the RST entered. That was a
+  testbench fault, and ``rst_before_rtx`` now covers the case.
 * Yosys's FSM extraction is switched off in the flow, because it does not
   finish on the session select in ``mtoe_rx_deliver``.
 

@@ -947,8 +947,7 @@ Measured targets
      - 200,000 frames
      - ``make -C dv/tb fuzz-long``
      - Seeds 1 and 2 on four sessions, with back-to-back batches.
-     - stops at frame 30,161 (seed 1) and 66,102 (seed 2), see the known
-       issues
+     - both seeds pass, and seed 3 passed one run
 
 The engine's own loss-recovery budget is 2 cycles from the session
 engine's decision, which the bound checkers measure. The port-level figure

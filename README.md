@@ -142,7 +142,7 @@ unless the row names another target.
 | Late fields | up to 10 cycles after start, correct checksum, no underrun at 10 Gb/s | correct for fields at t to t+10 in every pacing phase | `late_sweep` |
 | Receive rate | back-to-back minimum frames at 10 Gb/s, zero drops | 1,500 frames on one session, zero drops | `rx_b2b` |
 | Receive latency | at most 4 cycles | 3 cycles | `rx_latency` |
-| Fuzzed input | 200,000 frames, no divergence | seed 1 passes 200,000 frames; seed 2 passes 103,000 frames and diverges at frame 191,162 (`doc/known_issues.rst`) | `make -C dv/tb fuzz-long` |
+| Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +808 ps setup slack at WC, +1,521 ps at BC (256,266 cells, 30,658 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr`, `mtoe_stats` and `mtoe_tx_arb` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
