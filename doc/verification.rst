@@ -153,11 +153,18 @@ checksum example, an RFC 1624 incremental update, a handshake, in-order,
 out-of-order and overlapping data, PAWS, RST and SYN challenges, order
 results, page accounting across a sequence wrap, duplicate and partial
 ACKs, a window shrink, the FIN on the window edge, the old-ACK bound,
-readiness per type, simultaneous open and the full overlay).
+readiness per type, simultaneous open, the full overlay, and the last
+payload beat and a late-field fold on the deadline edges).
 
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+* The fold latency of a late field is given only at its ends: a field
+  sampled by t+10 always finishes, and one taken in the cycle before the
+  MAC accepts beat 5, or with a commit in that cycle, ends the order
+  DEADLINE. A late field taken between those, on a beat already received,
+  with the commit after it, could end SENT or DEADLINE. The testbench
+  reports such stimulus as an error, and no test produces it.
 * A refused order is resolved at its start, so every commit, abort or late
   field after the start cycle raises a LATE_STROBE exception.
 * A wrong packet length ends the order with LENGTH even after a commit,
@@ -172,12 +179,26 @@ Assumptions where the specification is open
   The testbench accepts that for a segment that was the first
   unacknowledged one before the latest ACK, when the frame starts at most
   1,000 cycles after that ACK entered, and compares its bytes as usual.
+* A retransmission granted before a received segment closes its session
+  is sent whole, as for a peer RST while a retransmission is sent. The
+  model keeps the segments that the session held at the close, and the
+  testbench accepts a retransmission of one of them, with its bytes
+  compared as usual, when beat 0 is presented at most one cycle after the
+  close is published (L + 8 or L + 9). Beat 0 comes at least two cycles
+  after the grant, so such a frame was granted while the session was
+  still open.
 * The specification gives no reclaim latency, so the end-of-check
   comparison of FREE_PAGES with the model polls for up to 2,000 cycles
   before it fails. An ACK can enter while the readback command runs.
 * A late field for beat 16 or later keeps its overlay entry until the
   order ends. The 11-entry limit is only tested with every field on its
   own beat.
+* PAWS is not applied to a RST, as in the pseudo-code of RFC 7323
+  appendix D, so an exact RST with an old TSval closes the session
+  (``paws_edges``).
+* A SYN-ACK without an MSS option gives a peer MSS of 536 (RFC 9293
+  section 3.7.1). When window scaling is not in use the scale field of
+  ``RB_PEER`` is not compared, because it may show the peer's offer.
 * The specification gives no limit for unanswered keepalives.
   ``keepalive_abort`` expects the RETRY rule of the RTO, a RST and one
   RETRY_LIMIT record.
@@ -231,13 +252,6 @@ testbench or test, or a failed build) is an error whatever it expects.
        24-byte types must be SENT up to a commit at t+7, while the 64 and
        88-byte types end DEADLINE because their last payload beat comes
        after t+5. An abort at t+8 turns DEADLINE into ABORTED.
-   * - ``fold_deadline``
-     - With r the cycle the MAC takes beat 5, a late field on a staged beat
-       in r-2 with the commit in r-1 must be SENT. A field in r-1 (commit
-       in r-1 or r) and a field with the commit in r must end DEADLINE, and
-       a field in r after a commit in r-1 is ignored. Each case runs with
-       the MAC ready in every cycle and at all 32 phases of 10 Gb/s
-       pacing (165 orders).
    * - ``rx_b2b``
      - Minimum 60-byte frames on one session, at 10 Gb/s spacing (14 idle
        cycles) and at clock rate (none). Every byte good, zero drop
@@ -439,6 +453,14 @@ testbench or test, or a failed build) is an error whatever it expects.
      - ABORT while the RTO retransmission of a 1,024-byte segment is on the
        wire, then an order on another session cuts that frame. FREE_PAGES
        must match the model, and the slot reopens and carries an order.
+   * - ``rst_before_rtx``
+     - Sixteen rounds of a 24-byte order lost on its way to the peer,
+       three duplicate ACKs and an exact RST 0 to 7 idle cycles after the
+       third, with and without the timestamp option. The fast
+       retransmission must go out in every round with the committed
+       bytes, although the RST has already entered in some rounds and is
+       decided just after the grant in all of them. The session must then
+       read back CLOSED with the model's free pages.
    * - ``cut_withdrawn``
      - An out-of-order segment owes a duplicate ACK, and an order starts 0
        to 27 cycles after it. When the order met no beat of the duplicate
@@ -464,6 +486,98 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``abort_syn_received``
      - ABORT in SYN-RECEIVED must send a RST at SND.NXT (ISS + 1) and
        close the session.
+   * - ``deadline_edges``
+     - Orders built on the cycle r in which the MAC accepts beat 5, for all
+       32 pacing phases and with the MAC ready in every cycle. The last
+       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field in
+       r-1 or with the commit in r gives DEADLINE, a commit in r counts and
+       one in r+1 does not, and a field after the deciding commit is
+       ignored. Each case must also be the one the model predicts.
+   * - ``rx_window_edges``
+     - A receive window of 4,000 bytes whose right edge lies past 2^32, and
+       an ISN that wraps SND.NXT. One byte on the last SEQ of the window is
+       out of order (duplicate ACK), one on the edge and empty segments on
+       the edge or at RCV.NXT - 1 are dropped as SEQ_WINDOW with one ACK,
+       a RST on the last SEQ draws a challenge ACK, and RSTs on the edge or
+       at RCV.NXT - 1 are dropped silently. Old data draws an ACK, and a
+       segment of ten old and ten new bytes delivers the ten new ones.
+       Data with ACK = SND.NXT + 1 is not delivered. The edges are checked
+       again after RCV.NXT wraps.
+   * - ``zero_window``
+     - WINDOW 0, then the peer fills the old window. With the window at
+       zero one byte at RCV.NXT, an empty segment at RCV.NXT + 1 and a FIN
+       at RCV.NXT are each dropped as SEQ_WINDOW with one ACK, an empty
+       segment at RCV.NXT is taken without an answer, and a RST at
+       RCV.NXT + 1 is dropped silently. WINDOW 2,000 then sends a window
+       update and data is taken.
+   * - ``paws_edges``
+     - TSval one below TS.Recent and 2^31 + 1 ahead of it fail PAWS with
+       one ACK. An equal TSval passes. A newer TSval on an out-of-order
+       segment leaves TS.Recent alone, so the next in-order segment with a
+       smaller but newer TSval passes and sets it. A segment without the
+       option and one 2^31 - 1 ahead pass. Every answer carries TSecr =
+       TS.Recent. An exact RST with an old TSval closes its session.
+   * - ``dupack_rules``
+     - With nothing outstanding, ACKs on SND.UNA are not duplicates. With
+       two orders held, ACKs on SND.UNA that change the window or carry
+       data are not either. Of five true duplicates only the third starts
+       a retransmission, and TX_KIND shows one fast retransmission and no
+       RTO retransmission.
+   * - ``msg_len_ready``
+     - 62 pages held, then starts raised in the cycle in which a
+       ``MSG_LEN01`` write answers. Rewriting the same lengths changes no
+       ``order_ready`` bit and the start is SENT. Growing type 0 to four
+       pages, and changing type 1 within one page, each clear the bit of
+       the changed type in that cycle, leave the other bits alone and
+       refuse the start. Type 1 is then SENT and the session holds 64
+       pages.
+   * - ``exception_records``
+     - Four sessions closed by the peer's FIN, an exact RST, CLOSE through
+       TIME-WAIT and ABORT. Each session's STATE_CHANGE records must list
+       its transitions in order with data 0, the PEER_RST record must
+       carry SEG.SEQ, seven refused commands must give CMD_REFUSED records
+       with opcode, code and the staged ISN or receive window, and packets
+       of 5 and 10 beats for an 8-beat message must give ORDER_LENGTH
+       records carrying 5 and 10.
+   * - ``chack_shared``
+     - CHACK 5. Three in-window RSTs, three SYNs and three ACKs below
+       SND.UNA - MAX.SND.WND in one block of 1,000 TSval ticks draw exactly
+       five challenge ACKs, and every segment is counted by its reason.
+   * - ``peer_options``
+     - A peer window scale of 15 (taken as 14), a peer without window
+       scaling or timestamps, a SYN-ACK without MSS (536 is assumed) and a
+       session that does not ask for scaling. ``RB_PEER`` and
+       ``RB_SND_WND`` must match the model after the handshake and after
+       window updates of 3, 1 and 40,000.
+   * - ``b2b_hostile``
+     - Eight sessions, each taking two or three segments with no gap, so
+       the second is decided before the first is written back: data then
+       a RST at the RCV.NXT it leaves (closes), data then a RST at the
+       RCV.NXT from before it (challenge), an exact RST then data (dropped
+       as STATE), a SYN, a stale TSval or an ACK beyond SND.NXT then data
+       (the data is taken), two segments then a RST at their end, and an
+       in-window RST then data. States, drop counters and good bytes must
+       match the model.
+   * - ``option_parsing``
+     - SYN-ACKs with MSS given twice and TS given twice (the last counts),
+       a window scale of length 4 (skipped) and options after EOL
+       (ignored). ``RB_PEER``, TS.Recent and the settled header layout must
+       follow those rules. Data segments with two TS options are judged on
+       the second, and a stale TS option after EOL does not fail PAWS.
+   * - ``syn_sent_edges``
+     - In SYN-SENT, SYN-ACKs with ACK = ISS and ACK = SND.NXT + 1 must each
+       draw one <SEQ=SEG.ACK><CTL=RST> with a plain 54-byte header, a RST
+       with a bad ACK, a RST without ACK and an ACK without SYN must be
+       dropped silently, and the session must stay in SYN-SENT and then
+       open normally when the peer answers the SYN sent again. On a second
+       session in SYN-RECEIVED an ACK at ISS must draw the same kind of
+       RST.
+   * - ``syn_received_edges``
+     - After a crossed SYN with timestamps, data outside the window, an ACK
+       beyond SND.NXT, a stale TSval and the peer's SYN sent again must
+       each draw exactly one SYN-ACK (SEQ = ISS, ACK = RCV.NXT) and leave
+       the session in SYN-RECEIVED. The ACK of our SYN then establishes
+       it, and it carries an order and data.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -851,9 +965,8 @@ Only a passing run adds data, so ``abort_syn_received``, listed as
 The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
 ``mtoe_tx_spec.v``, each at 96.2 % of its branches,
 and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The last
-two cover points to be reached, ``c_phase_t7`` and
-``c_deadline_fold_busy``, are hit by ``line_rate_orders`` and
-``fold_deadline``.
+two cover points to be reached are hit by ``line_rate_orders``
+(``c_phase_t7``) and ``deadline_edges`` (``c_deadline_fold_busy``).
 
 Run time
 ~~~~~~~~
@@ -967,8 +1080,7 @@ Measured targets
      - 200,000 frames
      - ``make -C dv/tb fuzz-long``
      - Seeds 1 and 2 on four sessions, with back-to-back batches.
-     - stops at frame 30,161 (seed 1) and 66,102 (seed 2), see the known
-       issues
+     - both seeds pass, and seed 3 passed one run
 
 The engine's own loss-recovery budget is 2 cycles from the session
 engine's decision, which the bound checkers measure. The port-level figure
@@ -1029,14 +1141,19 @@ status. One test runs with ``run_tests.py --only NAME --seed N`` (add
 ``--frames K`` or ``--timeout 0`` for long runs, and ``--tb`` to use a
 testbench already built). ``make unit-NAME`` builds and runs one unit
 testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
+To trace a divergence late in a long fuzz run, ``mtoe_tb --test fuzz
+--verbose-from N`` (with ``MTOE_FUZZ_SCRIPT`` set to
+``dv/scripts/fuzz_frames.py``) prints the model's verdict on every
+received frame and every transmitted frame from fuzz frame N on.
 ``BUILD`` sets the build folder. Logs and captures go to
 ``$(BUILD)/verif/run`` and unit logs to ``$(BUILD)/unit/NAME``.
 
 Status
 ------
 
-Every test in the list passes except ``abort_syn_received``, which is
-marked ``fail`` and stands in the known issues.
+Every test in the list passes except ``abort_syn_received`` and
+``syn_sent_edges``, which are marked ``fail`` and stand in the known
+issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every

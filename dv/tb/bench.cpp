@@ -159,6 +159,7 @@ void Bench::reset(int cycles) {
   for (int s = 0; s < kSessions; s++) {
     expected_rst[s].clear();
     fast_owed[s] = false;
+    close_published[s] = 0;
   }
   orders.clear();
   order_frame_ = -1;
@@ -203,11 +204,14 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
   }
   RxOutcome out = model.receive(entered.frame.bytes, entered.frame.bad);
   // Events are taken in even cycles, so the change lands 8 or 9 cycles after the last beat
+  uint64_t last = entered.last_cycle;
+  uint64_t published = last + 8 + ((last - reset_end_cycle_) & 1);
   if (out.session >= 0 && (out.state_after != out.state_before ||
-                           model.sessions[out.session].snd_limit() != limit_before[out.session])) {
-    uint64_t last = entered.last_cycle;
-    int64_t from = (int64_t)(last + 8 + ((last - reset_end_cycle_) & 1));
-    model.publish(out.session, from, out.state_before, limit_before[out.session]);
+                           model.sessions[out.session].snd_limit() != limit_before[out.session]))
+    model.publish(out.session, (int64_t)published, out.state_before, limit_before[out.session]);
+  if (out.session >= 0 && out.state_before != kClosed && out.state_after == kClosed) {
+    close_published[out.session] = published;
+    fast_owed[out.session] = false;
   }
   if (out.session >= 0 && model.sessions[out.session].snd_una != una_before[out.session]) {
     old_snd_una_[out.session] = una_before[out.session];
@@ -294,6 +298,10 @@ void Bench::predict_order(PendingOrder& o) {
   int64_t beat5 = o.beat5_cycle >= 0 ? o.beat5_cycle : INT64_MAX / 2;
   o.predicted = model.resolve(record, beat5, true);
   o.predicted_valid = true;
+  if (o.predicted.fold_uncertain)
+    fail("order at @%llu: a late field after t+10 is folded at the commit, so the model cannot "
+         "tell SENT from DEADLINE; keep such fields out of the test",
+         (unsigned long long)record.start_cycle);
   o.seq = o.predicted.seq;
   if (o.predicted.result == kDeadline) expected_exceptions[reg::kExcDeadline]++;
   if (o.predicted.result == kLength) expected_exceptions[reg::kExcOrderLength]++;
@@ -457,6 +465,8 @@ void Bench::on_tx_frame(const MacTx::TxFrame& raw) {
   }
   tx_log.push_back(f);
   tx_log_cycle.push_back(raw.first_valid_cycle);
+  note("tx frame: session %d %s SEQ %u ACK %u, %zu bytes of payload", s, flags_text(f.flags).c_str(), f.seq, f.ack,
+       f.payload.size());
   check_engine_frame(s, f, raw, was_order);
   peer.from_engine(f, cycle);
 }
@@ -585,6 +595,18 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
           return;
         }
     }
+    // A retransmission granted before a received segment's close is published is sent whole.
+    // Beat 0 comes at least two cycles after the grant, so a frame that starts by the published
+    // cycle plus one was granted while the session was still open.
+    if (!match && m.state == kClosed && cycle_of_frame < close_published[s] + kGrantToFirstBeat) {
+      for (const Segment& segment : m.segments_at_close)
+        if (segment.seq == f.seq && segment.data == f.payload) {
+          retransmissions.push_back({s, f.seq, cycle_of_frame, false});
+          note("session %d: retransmission of SEQ %u, beat 0 at %lld cycles from the published close", s, f.seq,
+               (long long)(cycle_of_frame - close_published[s]));
+          return;
+        }
+    }
     // A retransmission decided just before an ACK moved SND.UNA can still send the segment that
     // ACK covered. Its bytes were checked above.
     uint32_t end = f.seq + (uint32_t)f.payload.size();
@@ -599,6 +621,10 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
       fail("session %d: data frame SEQ %u len %zu matches no unacknowledged segment (SND.UNA %u, before the last "
            "ACK %u, which entered %lld cycles before the first beat)",
            s, f.seq, f.payload.size(), m.snd_una, old_snd_una_[s], (long long)(cycle_of_frame - snd_una_moved_[s]));
+      std::string held;
+      for (const Segment& segment : m.segments) held += " " + std::to_string(segment.seq) + "+" + std::to_string(segment.len);
+      printf("  model segments:%s\n  SND.NXT %u, payload %s\n", held.empty() ? " none" : held.c_str(), m.snd_nxt,
+             hex_dump(f.payload).c_str());
       return;
     }
     // Every byte against the committed stream at its SEQ, which may wrap past 2^32

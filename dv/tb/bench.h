@@ -26,6 +26,8 @@ struct Options {
   uint64_t max_cycles = 2000000;
   std::string out_dir = ".";
   bool verbose = false;
+  // Fuzz frame from which verbose notes start
+  uint64_t verbose_from = UINT64_MAX;
 };
 
 struct TestAbort {
@@ -150,6 +152,9 @@ class Bench {
   uint64_t stale_retransmissions = 0;
   static constexpr uint64_t kStaleRetransmitCycles = 1000;
   std::vector<uint32_t> expected_rst[model::kSessions];
+  // Cycle in which the latest close by a received segment was published, per session
+  uint64_t close_published[model::kSessions] = {};
+  static constexpr uint64_t kGrantToFirstBeat = 2;
 
   // Settings tests change
   std::vector<int> tolerated_results;

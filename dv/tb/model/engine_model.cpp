@@ -87,6 +87,7 @@ int EngineModel::open(int s) {
   m.snd_shift = 0;
   m.rcv_shift = 0;
   m.segments.clear();
+  m.segments_at_close.clear();
   m.committed.clear();
   m.edges.clear();
   m.rcv_nxt = 0;
@@ -144,6 +145,7 @@ int EngineModel::abort(int s, bool* rst_sent, uint32_t* rst_seq) {
 
 void EngineModel::close_session(SessionModel& m) {
   m.state = kClosed;
+  m.segments_at_close = std::move(m.segments);
   m.segments.clear();
   m.templates_built = false;
   m.recovering = false;
@@ -642,7 +644,6 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
   bool commit_in_time = commit_first && order.commit_cycle <= beat5_cycle;
   bool abort_in_time = abort_first && order.abort_cycle <= deadline;
   bool length_error = order.tlast_beat >= 0 && order.tlast_beat != beats - 1;
-  // The last payload beat must be taken by r-2, with r the cycle the MAC accepts beat 5
   bool payload_in = order.payload_beats >= beats && (int64_t)order.last_beat_cycle + 2 <= beat5_cycle;
 
   // A wrong packet length is seen at its tlast, or at beat B-1 without tlast
@@ -657,16 +658,16 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
     if (commit_first && order.commit_cycle < decided) decided = order.commit_cycle;
   } else if (commit_in_time) {
     decided = order.commit_cycle;
-    // A field taken in r-1 that folds into a staged beat, or any field taken in r with the
-    // commit, is still being folded at r
+    // A fold of a field taken in the cycle before the decision, or with the deciding commit,
+    // cannot finish in time. Between t+10 and that the specification gives no fold latency.
     bool fold_busy = false;
     for (const OrderRecord::Late& late : order.late) {
-      if ((int64_t)late.cycle > decided) continue;
-      if ((int64_t)late.cycle == beat5_cycle) fold_busy = true;
-      bool in_message = false;
-      for (int i = 0; i < 8; i++)
-        if ((late.mask >> i & 1) && (uint32_t)(late.beat * 8 + i) < length) in_message = true;
-      if ((int64_t)late.cycle + 1 == beat5_cycle && late.beat < kFlopBeats && in_message) fold_busy = true;
+      bool folded = late.cycle > order.start_cycle + (uint64_t)late.beat && late.beat < kFlopBeats;
+      if (!folded || (int64_t)late.cycle > decided) continue;
+      if ((int64_t)late.cycle + 1 >= beat5_cycle)
+        fold_busy = true;
+      else if (late.cycle > order.start_cycle + 10)
+        out.fold_uncertain = true;
     }
     if (!payload_in || fold_busy)
       out.result = kDeadline;

@@ -169,6 +169,8 @@ struct SessionModel {
 
   uint16_t ip_id = 0;
   std::deque<Segment> segments;
+  // Segments held when the session last went to CLOSED
+  std::deque<Segment> segments_at_close;
   Bytes delivered;
   // Every committed byte since OPEN, the first at SEQ ISN + 1
   Bytes committed;
@@ -215,6 +217,8 @@ struct OrderOutcome {
   int late_exceptions = 0;
   // LATE_STROBE records: aux (0 commit, 1 abort, 2 late field) and data
   std::vector<std::pair<int, uint32_t>> late_records;
+  // SENT may become DEADLINE because a late-field fold can still be running
+  bool fold_uncertain = false;
   Bytes payload;
 };
 
