@@ -459,8 +459,10 @@ module mtoe_conn_mgr #(
       syn_pend_reg <= (syn_pend_reg & ~(syn_build_grant ? syn_pick_bit : {SESSIONS{1'b0}})
           & ~(open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
           | (synrcv_valid ? synrcv_bit : {SESSIONS{1'b0}});
+      // OPEN and BUILD clear it as their SYN-slot build starts, so a RST of
+      // the old connection never reads the slot while it is rewritten
       synack_ready_reg <= (synack_ready_reg | (syn_build_done ? built_bit : {SESSIONS{1'b0}}))
-          & ~(open_valid_reg ? cmd_bit : {SESSIONS{1'b0}});
+          & ~(cmd_build_grant || open_valid_reg ? cmd_bit : {SESSIONS{1'b0}});
       if (synrcv_valid) begin
         est_ts_reg[synrcv_session] <= synrcv_ts_ok;
         est_ws_reg[synrcv_session] <= synrcv_ws_ok;

@@ -1105,6 +1105,7 @@ module mtoe_top #(
       .tr_shift       (tr_shift),
       .tr_syn_ws      (tr_syn_ws),
       .tr_syn_ts      (tr_syn_ts),
+      .synack_ready   (synack_ready),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
       .ts_rd_valid    (ts_rd_valid),

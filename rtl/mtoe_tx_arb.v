@@ -137,7 +137,11 @@ module mtoe_tx_arb #(
   reg [SESSION_W-1:0] pref_session_reg;
 
   // Eligible sessions. A CLOSED session may only send the RST it owes, so
-  // its other flags are dropped when the published state shows CLOSED.
+  // its other flags are dropped when the published state shows CLOSED. A RST
+  // goes out from the control slot once it is built, else from the SYN slot
+  // in SYN-SENT or once that slot holds the agreed options. The SYN-ACK
+  // rebuild follows every SYN received in SYN-SENT, so a RST owed from
+  // SYN-RECEIVED, or after an ABORT there, only waits for it.
   wire [SESSIONS-1:0] elig;
   wire [SESSIONS-1:0] in_syn_sent;
   wire [SESSIONS-1:0] in_syn_rcvd;
@@ -152,7 +156,7 @@ module mtoe_tx_arb #(
       wire others = fin_reg[g] || chal_reg[g] || (dup_reg[g*DUP_W+:DUP_W] != {DUP_W{1'b0}}) ||
           ack_reg[g] || probe_reg[g] || keep_reg[g];
       assign closed[g] = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
-      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || syn_sent || syn_rcvd)) ||
+      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || synack_ready[g] || syn_sent)) ||
           (syn_reg[g] && syn_sent) ||
           (synack_reg[g] && syn_rcvd && synack_ready[g]) || (!closed[g] && tmpl_ready[g] && others);
     end
@@ -169,6 +173,7 @@ module mtoe_tx_arb #(
   end
 
   wire [SESSIONS-1:0] closing = closed & ~closed_prev_reg;
+  wire [SESSIONS-1:0] opening = ~closed & closed_prev_reg;
 
   // Round-robin pick, registered
   reg [SESSION_W-1:0] rr_ptr_reg;
@@ -239,8 +244,7 @@ module mtoe_tx_arb #(
   wire c_ready = tmpl_ready[cs];
   wire [`MTOE_STATE_W-1:0] c_state = tcp_state[cs*`MTOE_STATE_W+:`MTOE_STATE_W];
   // Before the control slot is built a RST goes out from the SYN slot
-  wire c_rst_ok = rst_reg[cs] && (c_ready || (c_state == `MTOE_ST_SYN_SENT) ||
-      (c_state == `MTOE_ST_SYN_RECEIVED));
+  wire c_rst_ok = rst_reg[cs] && (c_ready || synack_ready[cs] || (c_state == `MTOE_ST_SYN_SENT));
   wire c_dup = (dup_reg[cs*DUP_W+:DUP_W] != {DUP_W{1'b0}});
   wire c_syn_ok = syn_reg[cs] && (c_state == `MTOE_ST_SYN_SENT);
   wire c_synack_ok = synack_reg[cs] && synack_ready[cs] && (c_state == `MTOE_ST_SYN_RECEIVED);
@@ -401,6 +405,7 @@ module mtoe_tx_arb #(
   reg [SESSION_W-1:0] inf_session_reg;
   reg [`MTOE_CTL_W-1:0] inf_kind_reg;
   reg inf_ack_reg;
+  reg inf_closed_reg;
   reg inf_fast_reg;
   reg inf_rto_reg;
 
@@ -409,6 +414,7 @@ module mtoe_tx_arb #(
       inf_session_reg <= cs;
       inf_kind_reg    <= c_kind;
       inf_ack_reg     <= ack_reg[cs] && c_flags[`MTOE_FLAG_ACK];
+      inf_closed_reg  <= closed[cs];
     end
     if (rtx_grant) begin
       inf_fast_reg <= fast_pend_reg[rs] || fast_now;
@@ -416,9 +422,13 @@ module mtoe_tx_arb #(
     end
   end
 
+  // A RST granted while CLOSED whose session has been opened again by its
+  // end belongs to the old connection, so it is neither restored nor counted
+  // as a cut of the new one
   wire end_ctl = fs_end_valid && is_ctl_kind(fs_end_kind);
   wire end_rtx = fs_end_valid && !is_ctl_kind(fs_end_kind) && (fs_end_kind != `MTOE_STX_ORDER);
-  wire ctl_restore = end_ctl && fs_end_cut;
+  wire end_reopened = inf_closed_reg && !closed[inf_session_reg];
+  wire ctl_restore = end_ctl && fs_end_cut && !end_reopened;
   wire rtx_restore = end_rtx && fs_end_cut;
 
   // Flag updates: set, then restore, then clear on grant
@@ -426,6 +436,7 @@ module mtoe_tx_arb #(
   wire [SESSIONS-1:0] set_bit = ctl_valid ? (one << ctl_session) : {SESSIONS{1'b0}};
   wire [SESSIONS-1:0] restore_bit = ctl_restore ? (one << inf_session_reg) : {SESSIONS{1'b0}};
   wire [SESSIONS-1:0] grant_bit = ctl_grant ? (one << cs) : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] rst_set = (ctl_kind == `MTOE_CTL_RST) ? set_bit : {SESSIONS{1'b0}};
 
   function [SESSIONS-1:0] flag_next;
     input [SESSIONS-1:0] flags;
@@ -455,10 +466,11 @@ module mtoe_tx_arb #(
   always @* begin
     ctl_cut_once_next = ctl_cut_once_reg;
     if (end_ctl) begin
-      ctl_cut_once_next[fs_end_session] = end_counts_cut &&
+      ctl_cut_once_next[fs_end_session] = end_counts_cut && !end_reopened &&
           (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
     end
     ctl_cut_once_next = ctl_cut_once_next & ~closing;
+    ctl_cut_once_next = ctl_cut_once_next & ~opening;
   end
 
   always @(posedge clk) begin
@@ -475,7 +487,9 @@ module mtoe_tx_arb #(
     end else begin
       ack_reg          <= ack_next & ~closed;
       chal_reg         <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE) & ~closed;
-      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST);
+      // A RST still owed when the session opens again is the old
+      // connection's and is dropped. One requested in that cycle is new.
+      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST) & ~(opening & ~rst_set);
       // A handshake request left over from an earlier state is dropped
       syn_reg          <= flag_next(syn_reg, `MTOE_CTL_SYN) & in_syn_sent;
       synack_reg       <= flag_next(synack_reg, `MTOE_CTL_SYNACK) & in_syn_rcvd;

@@ -83,6 +83,7 @@ module mtoe_tx_frame #(
     input  wire [SESSIONS*`MTOE_WSCALE_W-1:0] tr_shift,
     input  wire [               SESSIONS-1:0] tr_syn_ws,
     input  wire [               SESSIONS-1:0] tr_syn_ts,
+    input  wire [               SESSIONS-1:0] synack_ready,
 
     // Published state
     input  wire [SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_nxt,
@@ -110,6 +111,15 @@ module mtoe_tx_frame #(
   localparam [2:0] TAG_LANES = 3'd4;
   localparam [2:0] SPLIT_SHORT = 3'd2;
   localparam [`MTOE_KEEP_W-1:0] KEEP_ALL = {`MTOE_KEEP_W{1'b1}};
+
+  // 16-bit words of the IP addresses and ports in beats 3 to 5, without and
+  // with a tag
+  localparam [3:0] ADDR_WORDS_B3 = 4'b1110;
+  localparam [3:0] ADDR_WORDS_B4 = 4'b0111;
+  localparam [3:0] ADDR_WORDS_B3_TAG = 4'b1000;
+  localparam [3:0] ADDR_WORDS_B4_TAG = 4'b1111;
+  localparam [3:0] ADDR_WORDS_B5_TAG = 4'b0001;
+  localparam ADDR_SUM_W = 19;
 
   // Frame classes, higher cuts lower
   localparam CLASS_W = 2;
@@ -298,6 +308,7 @@ module mtoe_tx_frame #(
       .tr_shift       (tr_shift),
       .tr_syn_ws      (tr_syn_ws),
       .tr_syn_ts      (tr_syn_ts),
+      .synack_ready   (synack_ready),
       .ts_now         (ts_now),
       .hdr_vlan       (hdr_vlan),
       .hdr_beats      (hdr_beats),
@@ -438,9 +449,42 @@ module mtoe_tx_frame #(
   wire [15:0] ip_stored = {stamped[ip_lane*8+:8], stamped[ip_lane*8+8+:8]};
   wire [15:0] ip_csum = ~ones_add(~ip_stored, hdr_ip_add);
 
+  // A RST from the SYN slot drops the slot's options, so the slot's partial
+  // TCP sum does not fit it. We sum the addresses and ports as they pass
+  // and let the header stage add the fixed words.
+  wire bare = (cur_slot_reg == `MTOE_SLOT_SYN) && (cur_kind_reg == `MTOE_STX_RST);
+  reg [3:0] addr_words;
+  reg [ADDR_SUM_W-1:0] addr_sum_reg;
+
+  always @* begin
+    case (beat)
+      8'd3: addr_words = hdr_vlan ? ADDR_WORDS_B3_TAG : ADDR_WORDS_B3;
+      8'd4: addr_words = hdr_vlan ? ADDR_WORDS_B4_TAG : ADDR_WORDS_B4;
+      8'd5: addr_words = hdr_vlan ? ADDR_WORDS_B5_TAG : 4'b0000;
+      default: addr_words = 4'b0000;
+    endcase
+  end
+
+  wire [15:0] addr_word0 = addr_words[0] ? {tmpl_word[7:0], tmpl_word[15:8]} : 16'd0;
+  wire [15:0] addr_word1 = addr_words[1] ? {tmpl_word[23:16], tmpl_word[31:24]} : 16'd0;
+  wire [15:0] addr_word2 = addr_words[2] ? {tmpl_word[39:32], tmpl_word[47:40]} : 16'd0;
+  wire [15:0] addr_word3 = addr_words[3] ? {tmpl_word[55:48], tmpl_word[63:56]} : 16'd0;
+
+  always @(posedge clk) begin
+    if (launch) begin
+      addr_sum_reg <= {ADDR_SUM_W{1'b0}};
+    end else if (s1_valid_reg) begin
+      addr_sum_reg <= addr_sum_reg + {3'd0, addr_word0} + {3'd0, addr_word1} +
+          {3'd0, addr_word2} + {3'd0, addr_word3};
+    end
+  end
+
+  wire [16:0] addr_fold1 = {1'b0, addr_sum_reg[15:0]} + {14'd0, addr_sum_reg[ADDR_SUM_W-1:16]};
+  wire [15:0] addr_fold2 = addr_fold1[15:0] + {15'd0, addr_fold1[16]};
+
   // TCP checksum from the partial sum, the dynamic fields and the payload sum
   wire [2:0] tcp_lane = TCP_CSUM_LANE + (hdr_vlan ? TAG_LANES : 3'd0);
-  wire [15:0] tcp_stored = {stamped[tcp_lane*8+:8], stamped[tcp_lane*8+8+:8]};
+  wire [15:0] tcp_stored = bare ? addr_fold2 : {stamped[tcp_lane*8+:8], stamped[tcp_lane*8+8+:8]};
   wire [15:0] tcp_fixed = ones_add(tcp_stored, dyn_sum);
   wire [15:0] tcp_csum = ~(cur_order ? ones_add(tcp_fixed, ord_psum) : tcp_fixed);
 

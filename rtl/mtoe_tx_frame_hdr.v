@@ -41,6 +41,7 @@ module mtoe_tx_frame_hdr #(
     input  wire [SESSIONS*`MTOE_WSCALE_W-1:0] tr_shift,
     input  wire [               SESSIONS-1:0] tr_syn_ws,
     input  wire [               SESSIONS-1:0] tr_syn_ts,
+    input  wire [               SESSIONS-1:0] synack_ready,
     input  wire [             `MTOE_TS_W-1:0] ts_now,
 
     // Frame shape, valid from the third cycle after the launch
@@ -74,6 +75,7 @@ module mtoe_tx_frame_hdr #(
   localparam POS_IP_ID = 18;
   localparam POS_SEQ = 38;
   localparam POS_ACK = 42;
+  localparam POS_OFFSET = 46;
   localparam POS_FLAGS = 47;
   localparam POS_WINDOW = 48;
   localparam POS_TSVAL = 58;
@@ -85,7 +87,14 @@ module mtoe_tx_frame_hdr #(
   localparam [6:0] HDR_TS = `MTOE_HDR_TS - `MTOE_HDR_BASE;
   localparam [6:0] OPT_MSS_BYTES = 7'd4;
   localparam [6:0] OPT_WS_BYTES = 7'd4;
+  localparam [3:0] TCP_BASE_WORDS = 4'd5;
+  localparam [3:0] TS_WORDS = 4'd3;
   localparam [7:0] KEEP_ALL = 8'hFF;
+
+  // Pseudo-header protocol and length, data offset and the NOP, NOP, TS kind
+  // and length words of a RST built from the SYN slot
+  localparam [15:0] BARE_CONST = 16'h501A;
+  localparam [15:0] BARE_CONST_TS = 16'h8931;
 
   function [15:0] be16;
     input [15:0] value;
@@ -144,29 +153,35 @@ module mtoe_tx_frame_hdr #(
   reg [`MTOE_WSCALE_W-1:0] p1_shift_reg;
   reg p1_syn_ws_reg;
   reg p1_syn_ts_reg;
+  reg p1_synack_ready_reg;
   reg [`MTOE_TS_W-1:0] p1_ts_now_reg;
 
   always @(posedge clk) begin
     if (stage_reg[0]) begin
-      p1_rcv_nxt_reg  <= tcp_rcv_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_rcv_lim_reg  <= tcp_rcv_lim[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_snd_una_reg  <= tcp_snd_una[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_snd_nxt_reg  <= snd_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
-      p1_ip_id_reg    <= launch_ip_id;
-      p1_fin_sent_reg <= launch_fin_sent;
-      p1_vlan_reg     <= tr_vlan[p0_session_reg];
-      p1_ts_reg       <= tr_ts[p0_session_reg];
-      p1_shift_reg    <= tr_shift[p0_session_reg*`MTOE_WSCALE_W+:`MTOE_WSCALE_W];
-      p1_syn_ws_reg   <= tr_syn_ws[p0_session_reg];
-      p1_syn_ts_reg   <= tr_syn_ts[p0_session_reg];
-      p1_ts_now_reg   <= ts_now;
+      p1_rcv_nxt_reg      <= tcp_rcv_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_rcv_lim_reg      <= tcp_rcv_lim[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_snd_una_reg      <= tcp_snd_una[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_snd_nxt_reg      <= snd_nxt[p0_session_reg*`MTOE_SEQ_W+:`MTOE_SEQ_W];
+      p1_ip_id_reg        <= launch_ip_id;
+      p1_fin_sent_reg     <= launch_fin_sent;
+      p1_vlan_reg         <= tr_vlan[p0_session_reg];
+      p1_ts_reg           <= tr_ts[p0_session_reg];
+      p1_shift_reg        <= tr_shift[p0_session_reg*`MTOE_WSCALE_W+:`MTOE_WSCALE_W];
+      p1_syn_ws_reg       <= tr_syn_ws[p0_session_reg];
+      p1_syn_ts_reg       <= tr_syn_ts[p0_session_reg];
+      p1_synack_ready_reg <= synack_ready[p0_session_reg];
+      p1_ts_now_reg       <= ts_now;
     end
   end
 
-  // Field values
+  // Field values. A RST from the SYN slot leaves out MSS and window scale,
+  // and keeps timestamps only once the slot holds the options agreed with
+  // the peer, because in SYN-SENT nothing is agreed yet.
   wire syn_slot = (p0_slot_reg == `MTOE_SLOT_SYN);
+  wire bare = syn_slot && (p0_kind_reg == `MTOE_STX_RST);
+  wire bare_ts = p1_syn_ts_reg && p1_synack_ready_reg;
   wire has_ack = p0_flags_reg[`MTOE_FLAG_ACK];
-  wire has_ts = syn_slot ? p1_syn_ts_reg : p1_ts_reg;
+  wire has_ts = bare ? bare_ts : (syn_slot ? p1_syn_ts_reg : p1_ts_reg);
   wire [`MTOE_WSCALE_W-1:0] shift = syn_slot ? {`MTOE_WSCALE_W{1'b0}} : p1_shift_reg;
   wire [`MTOE_SEQ_W-1:0] window_full = p1_rcv_lim_reg - p1_rcv_nxt_reg;
   wire [`MTOE_SEQ_W-1:0] window_shifted = window_full >> shift;
@@ -187,13 +202,20 @@ module mtoe_tx_frame_hdr #(
   end
 
   // Frame shape
+  wire [6:0] syn_opt_bytes = OPT_MSS_BYTES + (p1_syn_ws_reg ? OPT_WS_BYTES : 7'd0);
   wire [6:0] len_bytes = HDR_BASE + (p1_vlan_reg ? HDR_TAG : 7'd0) +
-      (syn_slot ? OPT_MSS_BYTES + (p1_syn_ws_reg ? OPT_WS_BYTES : 7'd0) : 7'd0) +
-      (has_ts ? HDR_TS : 7'd0);
+      (syn_slot && !bare ? syn_opt_bytes : 7'd0) + (has_ts ? HDR_TS : 7'd0);
   wire [10:0] total_bytes = {4'd0, len_bytes} + p0_len_reg;
   wire [6:0] ip_hdr_bytes = len_bytes - ETH_BYTES - (p1_vlan_reg ? HDR_TAG : 7'd0);
+  wire [3:0] data_offset = TCP_BASE_WORDS + (syn_slot && !bare ? syn_opt_bytes[5:2] : 4'd0) +
+      (has_ts ? TS_WORDS : 4'd0);
   wire [15:0] ip_total = {9'd0, ip_hdr_bytes} + {5'd0, p0_len_reg};
-  wire [16:0] ip_add_carry = {1'b0, p1_ip_id_reg} + {6'd0, p0_len_reg};
+
+  // The slot's IP checksum covers its options, so a bare RST takes their
+  // length back out. It has no payload, which frees the length operand.
+  wire [6:0] dropped_bytes = syn_opt_bytes + (p1_syn_ts_reg && !bare_ts ? HDR_TS : 7'd0);
+  wire [15:0] ip_len_term = bare ? ~{9'd0, dropped_bytes} : {5'd0, p0_len_reg};
+  wire [16:0] ip_add_carry = {1'b0, p1_ip_id_reg} + {1'b0, ip_len_term};
   wire [15:0] ip_add = ip_add_carry[15:0] + {15'd0, ip_add_carry[16]};
   wire [7:0] total_beats = total_bytes[10:3] + {7'd0, |total_bytes[2:0]};
   wire [7:0] pay_beats = p0_len_reg[10:3] + {7'd0, |p0_len_reg[2:0]};
@@ -213,6 +235,8 @@ module mtoe_tx_frame_hdr #(
     flat_mask[POS_SEQ+:4] = 4'hF;
     flat_data[POS_ACK*8+:32] = be32(ack);
     flat_mask[POS_ACK+:4] = 4'hF;
+    flat_data[POS_OFFSET*8+:8] = {data_offset, 4'd0};
+    flat_mask[POS_OFFSET] = 1'b1;
     flat_data[POS_FLAGS*8+:8] = p0_flags_reg;
     flat_mask[POS_FLAGS] = 1'b1;
     flat_data[POS_WINDOW*8+:16] = be16(window);
@@ -279,7 +303,9 @@ module mtoe_tx_frame_hdr #(
   assign ovl_data       = p2_ovl_data_reg;
   assign ovl_mask       = p2_ovl_mask_reg;
 
-  // Dynamic TCP sum: three groups, their total, then the fold
+  // Dynamic TCP sum: three groups, their total, then the fold. A bare RST
+  // has no buffer sum, so its fixed words take that operand.
+  wire [`MTOE_CSUM_W-1:0] sum_term = bare ? (bare_ts ? BARE_CONST_TS : BARE_CONST) : p0_sum_reg;
   reg [17:0] p3_group0_reg;
   reg [17:0] p3_group1_reg;
   reg [17:0] p3_group2_reg;
@@ -296,7 +322,7 @@ module mtoe_tx_frame_hdr #(
       p3_group1_reg <= {10'd0, p0_flags_reg} + {2'd0, p2_window_reg} +
           {2'd0, p2_tsval_reg[31:16]} + {2'd0, p2_tsval_reg[15:0]};
       p3_group2_reg <= {2'd0, p2_tsecr_reg[31:16]} + {2'd0, p2_tsecr_reg[15:0]} +
-          {2'd0, p0_sum_reg} + {7'd0, p0_len_reg};
+          {2'd0, sum_term} + {7'd0, p0_len_reg};
     end
     if (stage_reg[3]) begin
       p4_total_reg <= {2'd0, p3_group0_reg} + {2'd0, p3_group1_reg} + {2'd0, p3_group2_reg};

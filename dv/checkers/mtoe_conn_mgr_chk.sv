@@ -14,6 +14,7 @@ module mtoe_conn_mgr_chk (
     input logic [4:0] bld_session,
     input logic bld_full,
     input logic [31:0] frame_busy,
+    input logic [31:0] synack_ready,
     input logic lk_cmd_valid,
     input logic lk_cmd_done
 );
@@ -63,6 +64,12 @@ module mtoe_conn_mgr_chk (
       $rose(bld_valid) && !bld_full |-> !busy_prev[bld_session]);
   a_bld_held :
   assert property (@(posedge clk) disable iff (rst) bld_valid && !bld_ready |=> bld_valid);
+
+  // A RST may read the SYN slot while synack_ready is high, so the bit is low
+  // whenever that slot is rebuilt
+  a_syn_build_unready :
+  assert property (@(posedge clk) disable iff (rst)
+      bld_valid && !bld_full |-> !synack_ready[bld_session]);
 
 endmodule
 

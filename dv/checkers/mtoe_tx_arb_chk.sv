@@ -25,6 +25,7 @@ module mtoe_tx_arb_chk #(
     input logic                   fs_ready,
     input logic [  SESSION_W-1:0] fs_session,
     input logic [`MTOE_STX_W-1:0] fs_kind,
+    input logic [ `MTOE_SLOT_W-1:0] fs_slot,
     input logic                   fs_cuttable,
     input logic                   fs_rr_release,
     input logic                   fs_end_valid,
@@ -35,6 +36,8 @@ module mtoe_tx_arb_chk #(
 
     input logic arb_hold,
 
+    input logic [              SESSIONS-1:0] tmpl_ready,
+    input logic [              SESSIONS-1:0] synack_ready,
     input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state
 );
 
@@ -91,10 +94,21 @@ module mtoe_tx_arb_chk #(
   assert property (fs_valid && fs_ready && fs_kind != `MTOE_STX_ORDER && closed[fs_session] |->
                    fs_kind == `MTOE_STX_RST);
 
+  // A RST reads the SYN slot only in SYN-SENT or once the slot holds the
+  // agreed options, and the control slot only once it is built
+  a_rst_slot :
+  assert property (fs_valid && fs_ready && fs_kind == `MTOE_STX_RST |->
+                   (fs_slot == `MTOE_SLOT_CTRL) ? tmpl_ready[fs_session] :
+                   (fs_slot == `MTOE_SLOT_SYN && (synack_ready[fs_session] ||
+                    tcp_state[fs_session*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_SENT)));
+
   // A request whose frame was cut on the wire is not cut on its next attempt.
   // A close drops the request with its cut, except for the owed RST, and so
-  // does a retransmission read that finds nothing left to send.
+  // does a retransmission read that finds nothing left to send. A reopen
+  // drops the old RST, and an old RST that ends after the reopen counts for
+  // nothing.
   logic [ SESSIONS-1:0] ctl_cut_seen;
+  logic [ SESSIONS-1:0] granted_closed;
   logic [ SESSIONS-1:0] rtx_cut_seen;
   logic [ SESSIONS-1:0] closed_before;
   logic [SESSION_W-1:0] read_session;
@@ -104,9 +118,10 @@ module mtoe_tx_arb_chk #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      ctl_cut_seen  <= '0;
-      rtx_cut_seen  <= '0;
-      closed_before <= '1;
+      ctl_cut_seen   <= '0;
+      rtx_cut_seen   <= '0;
+      closed_before  <= '1;
+      granted_closed <= '0;
     end else begin
       logic [SESSIONS-1:0] ctl_seen;
       logic [SESSIONS-1:0] rtx_seen;
@@ -117,11 +132,15 @@ module mtoe_tx_arb_chk #(
           rtx_seen[fs_end_session] = fs_end_cut && fs_end_sent;
         end else begin
           ctl_seen[fs_end_session] = fs_end_cut && fs_end_sent &&
+              !(granted_closed[fs_end_session] && !closed[fs_end_session]) &&
               (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
         end
       end
+      if (fs_valid && fs_ready && fs_kind != `MTOE_STX_ORDER && !is_rtx(fs_kind)) begin
+        granted_closed[fs_session] <= closed[fs_session];
+      end
       if (rr_desc_valid && !rr_desc_found) rtx_seen[read_session] = 1'b0;
-      ctl_cut_seen  <= ctl_seen & ~(closed & ~closed_before);
+      ctl_cut_seen  <= ctl_seen & ~(closed & ~closed_before) & ~(~closed & closed_before);
       rtx_cut_seen  <= rtx_seen & ~closed;
       closed_before <= closed;
     end
@@ -235,6 +254,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_ready      (fs_ready),
     .fs_session    (fs_session),
     .fs_kind       (fs_kind),
+    .fs_slot       (fs_slot),
     .fs_cuttable   (fs_cuttable),
     .fs_rr_release (fs_rr_release),
     .fs_end_valid  (fs_end_valid),
@@ -243,5 +263,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_end_cut    (fs_end_cut),
     .fs_end_sent   (fs_end_sent),
     .arb_hold      (arb_hold),
+    .tmpl_ready    (tmpl_ready),
+    .synack_ready  (synack_ready),
     .tcp_state     (tcp_state)
 );

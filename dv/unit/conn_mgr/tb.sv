@@ -499,6 +499,14 @@ module tb;
     check(synack_ready[6], "synack_ready after the delayed rebuild");
     trace.delete();
 
+    // BUILD after an ABORT in SYN-RECEIVED: synack_ready falls before the
+    // SYN-slot build is requested
+    set_state(6, `MTOE_ST_CLOSED);
+    command(`MTOE_CMD_BUILD, 6, 0, `MTOE_REFUSE_NONE, "BUILD after SYN-RECEIVED");
+    expect_trace('{"build syn"}, 6, "BUILD after SYN-RECEIVED");
+    check(!synack_ready[6], "BUILD clears synack_ready");
+    trace.delete();
+
     // Handshakes of many sessions settling back to back are all built, one
     // at a time, while a BUILD command shares the port
     for (int s = 10; s < 20; s++) begin

@@ -144,6 +144,7 @@ module tb;
   logic [31:0] st_snd_una[SESSIONS];
   logic [31:0] st_snd_lim[SESSIONS];
   logic [SESSIONS-1:0] tmpl_ready = '0;
+  logic [SESSIONS-1:0] synack_ready = '1;
   logic [`MTOE_TS_W-1:0] ts_now = 32'h1000_0000;
 
   logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state;
@@ -220,8 +221,9 @@ module tb;
       .rtx_kind      (rtx_kind),
       .rtx_una       (rtx_una),
       .tmpl_ready    (tmpl_ready),
-      // the SYN slot is always rebuilt here before a SYN-ACK is asked for
-      .synack_ready  ({SESSIONS{1'b1}}),
+      // the SYN slot is rebuilt here before a SYN-ACK is asked for, and only
+      // rst_without_slot clears this
+      .synack_ready  (synack_ready),
       .tcp_state     (tcp_state),
       .tcp_snd_una   (tcp_snd_una),
       .rr_req_valid  (rr_req_valid),
@@ -321,6 +323,7 @@ module tb;
       .tr_shift       (tr_shift),
       .tr_syn_ws      (tr_syn_ws),
       .tr_syn_ts      (tr_syn_ts),
+      .synack_ready   (synack_ready),
       .tcp_rcv_nxt    (tcp_rcv_nxt),
       .tcp_rcv_lim    (tcp_rcv_lim),
       .ts_rd_valid    (ts_rd_valid),
@@ -359,8 +362,11 @@ module tb;
   // Expected control frame from the model and the published state
   function automatic bytes_t expect_ctl(int s, int kind, logic [31:0] rst_seq);
     bytes_t none;
-    bit syn_slot = (kind == `MTOE_CTL_SYN) || (kind == `MTOE_CTL_RST && !tmpl_ready[s]);
-    bit has_ts = syn_slot ? p_req_ts[s] : m_ts_on[s];
+    // A RST from the SYN slot has no MSS or window scale, and timestamps
+    // only once the slot holds the agreed options
+    bit bare = (kind == `MTOE_CTL_RST) && !tmpl_ready[s];
+    bit syn_slot = (kind == `MTOE_CTL_SYN);
+    bit has_ts = syn_slot ? p_req_ts[s] : (bare ? p_req_ts[s] && synack_ready[s] : m_ts_on[s]);
     logic [7:0] flags;
     logic [31:0] seq;
     case (kind)
@@ -392,7 +398,7 @@ module tb;
         seq,
         flags[4] ? st_rcv_nxt[s] : 32'd0,
         window_of(
-            s, syn_slot
+            s, syn_slot || bare
         ),
         m_ip_id[s],
         has_ts,
@@ -1270,6 +1276,47 @@ module tb;
     end
   endtask
 
+  // A RST owed by a CLOSED session with neither slot ready waits for the
+  // SYN-slot rebuild and leaves without the SYN options. One still owed
+  // when the session opens again belongs to the old connection and is
+  // dropped, so the new connection sends its SYN and nothing else.
+  task automatic rst_without_slot(int s, string what);
+    bytes_t exp;
+    Frame f;
+    logic [31:0] rst_seq = m_snd_nxt[s];
+    logic [31:0] isn = 32'h5EED_0000 + 32'(s * 3);
+
+    st_state[s] = `MTOE_ST_CLOSED;
+    tmpl_ready[s] = 1'b0;
+    synack_ready[s] = 1'b0;
+    ctl(s, `MTOE_CTL_RST, rst_seq);
+    tick(60);
+    if (rx_q.size() != 0 || tvalid) error({what, ": RST sent before the SYN slot was rebuilt"});
+    synack_ready[s] = 1'b1;
+    exp = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+    get_frame(f);
+    compare(f, exp, {what, " RST after the rebuild"});
+    apply_ctl(s, `MTOE_CTL_RST);
+
+    // Reopen with a RST of the old connection still owed
+    synack_ready[s] = 1'b0;
+    ctl(s, `MTOE_CTL_RST, rst_seq + 32'd1000);
+    tick(60);
+    if (rx_q.size() != 0 || tvalid) error({what, ": RST sent from no slot"});
+    open_connection(s, isn);
+    m_snd_nxt[s] = isn;
+    m_ip_id[s] = 0;
+    m_fin_sent[s] = 0;
+    st_state[s] = `MTOE_ST_SYN_SENT;
+    st_snd_una[s] = isn;
+    st_snd_lim[s] = isn + 1;
+    check_ctl(s, `MTOE_CTL_SYN, 0, {what, " SYN of the new connection"});
+    tick(200);
+    if (rx_q.size() != 0) error($sformatf("%s: %0d frames after the SYN", what, rx_q.size()));
+    rx_q.delete();
+    synack_ready[s] = 1'b1;
+  endtask
+
   // Reset while an order of session c is on the wire, then OPEN and an
   // order of session s in the first cycle after reset. The order belongs to
   // the new connection (SEQ at the ISN, IP ID 0) and leaves at once.
@@ -1474,6 +1521,7 @@ module tb;
     end
     mac_mode = MODE_FULL;
     reopen_under_rst(3, 0, "reopen under a RST");
+    rst_without_slot(3, "RST without a built slot");
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin
       mac_mode = mode;

@@ -392,6 +392,7 @@ module tb;
       .tr_shift       (tr_shift),
       .tr_syn_ws      (tr_syn_ws),
       .tr_syn_ts      (tr_syn_ts),
+      .synack_ready   ({SESSIONS{1'b0}}),
       .tcp_rcv_nxt    (rcv_nxt_flat),
       .tcp_rcv_lim    (rcv_lim_flat),
       .ts_rd_valid    (ts_rd_valid),
