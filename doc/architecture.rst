@@ -326,6 +326,26 @@ peer must see three to retransmit. ABORT sends no RST from SYN-SENT
 (RFC 9293 section 3.10.5) and sends <SEQ=SND.NXT><CTL=RST> from every
 synchronised state.
 
+A RST of a session whose control slot is not built yet is read from the
+SYN slot. In SYN-RECEIVED, and after an ABORT there, the arbiter waits for
+``synack_ready``, because the SYN-ACK rebuild follows every crossed SYN
+and a RST granted during it would read a half-written slot. The frame
+engine drops MSS and window scale from such a RST (and the timestamps
+until they are agreed), stamps the data offset and the shorter IP total
+length, and takes the option bytes back out of the stored IP checksum. The
+slot's partial TCP sum covers the options it drops, so we do not use it.
+The frame engine adds up the address and port words of beats 3 to 5 as
+they pass instead, and the header stage adds the fixed words (protocol,
+TCP length, data offset and the timestamp option's kind and length) in
+place of the buffer sum that a RST never has.
+
+A RST still owed when the session is opened again belongs to the old
+connection, so the arbiter drops it as the published state leaves CLOSED.
+OPEN and BUILD clear ``synack_ready`` as their SYN-slot build starts, so
+until then the old RST can still be sent, and after that it waits for the
+drop. Normally it has long gone by then, since a CLOSED session's RST is
+eligible at once and the fairness hold bounds its wait.
+
 Receive path
 ------------
 

@@ -228,6 +228,15 @@ options in the order NOP, NOP, timestamps (when requested), MSS, then NOP,
 window scale (when requested), so TSval and TSecr sit at the same bytes as
 in every later frame.
 
+A RST sent before the control slot is built (in SYN-SENT, SYN-RECEIVED, or
+after an ABORT from SYN-RECEIVED) is read from the SYN slot but carries
+neither MSS nor window scale. It has the timestamp option only when the
+slot has been rebuilt with timestamps agreed (``synack_ready`` set), so in
+SYN-SENT it has no options. Its header is therefore 54, 58, 66 or 70 bytes
+like any other frame, with a data offset of 5 or 8. For example, an ABORT
+in SYN-RECEIVED after a peer SYN with timestamps and window scale sends
+a 66-byte RST (no VLAN tag) at SEQ = ISS + 1 with TSecr zero.
+
 In a simultaneous open the engine answers the peer's SYN with a SYN-ACK.
 It is the SYN frame with flags SYN and ACK, SEQ equal to the ISN, ACK
 equal to RCV.NXT and an unscaled window. Before it is sent the SYN slot
@@ -722,6 +731,13 @@ Where requests meet
        with it, so the first frame of the session's next connection can
        be cut. A retransmission read that finds nothing left to send also
        drops the request and its cut.
+   * - Owed RST and a new OPEN of its session
+     - The RST belongs to the old connection. From the SYN slot it can be
+       granted until OPEN starts its SYN-slot build, and from the control
+       slot until ``open_*``. A RST still waiting when the published state leaves
+       CLOSED is dropped, unless it was requested in that cycle. A RST
+       granted while CLOSED and cut after the state left CLOSED is neither
+       sent again nor counted as a cut of the new connection.
    * - FIN-WAIT-2 with no FIN from the peer
      - The session closes when the long timer, armed with the
        ``TIME_WAIT`` interval on entering FIN-WAIT-2, expires.
@@ -816,7 +832,8 @@ Published state
    * - ``synack_ready``
      - ``mtoe_conn_mgr``
      - The SYN slot holds the options agreed with the peer, so a SYN-ACK
-       can be sent from it. Cleared by OPEN.
+       or a RST can be sent from it. Cleared when OPEN or BUILD starts to
+       rebuild the SYN slot.
    * - ``frame_busy``
      - ``mtoe_tx_frame``
      - A frame of the session is granted in this cycle or is in flight,
@@ -904,7 +921,7 @@ one-cycle ``est_*`` pulse carrying the settled options, and
 ``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
 pulse with the agreed options. ``mtoe_conn_mgr`` then rebuilds the SYN
 slot with them and sets the session's ``synack_ready`` bit, which OPEN
-clears. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
+and BUILD clear. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
 and ``mtoe_tx_arb`` sends it only while the session is in SYN-RECEIVED
 and its ``synack_ready`` bit is set.
 
@@ -963,9 +980,11 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
        at send time. Every control frame carries the RCV.NXT and window
        current at send time. Send time is the grant, the cycle
        ``mtoe_tx_frame`` takes the frame. While ``tmpl_ready`` of the
-       session is low only SYN, SYN-ACK and RST (the RST only from SYN-SENT
-       or SYN-RECEIVED, from the SYN slot) are granted and every other
+       session is low only SYN, SYN-ACK and RST are granted and every other
        request waits, so no frame reads a control slot that is not built.
+       Such a RST is sent from the SYN slot, and only in SYN-SENT or while
+       ``synack_ready`` of the session is set, in any state including
+       CLOSED.
    * - ``rtx_*``
      - ``mtoe_tx_arb``
      - Retransmit the first segment ending beyond ``rtx_una`` (FAST or RTO),

@@ -9,16 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes, except:
-
-* ``abort_syn_received``: an ABORT in SYN-RECEIVED closes the session but
-  sends no RST. RFC 9293 section 3.10.5 and the ABORT command in the
-  interface specification call for <SEQ=SND.NXT><CTL=RST> in every
-  synchronised state but SYN-SENT. The arbiter lets the RST of a CLOSED
-  session out only from a built control slot, and a session in
-  SYN-RECEIVED has none. Letting it out from the SYN slot sends it, but
-  with the SYN's options in its header, so the frame engine must also
-  drop the options of a RST built from that slot.
+Every unit testbench and every top-level test passes.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
@@ -164,12 +155,13 @@ Weaknesses
 * The keepalive abort comes at the expiry after ``RETRY`` unanswered
   probes, one later than the RTO's, which aborts at the ``RETRY``-th
   expiry. The register description states it.
-* The RST that an ABORT in SYN-RECEIVED requests (``abort_syn_received``)
-  stays pending in the arbiter, because a CLOSED session without a built
-  control slot is never eligible for it. A later OPEN of that session makes
-  it eligible in SYN-SENT, so the new connection could send the old
-  connection's RST from its SYN slot. No test reopens a session after such
-  an ABORT.
+* A RST owed by the old connection that is still waiting when the host
+  opens the session again is dropped, although RFC 9293 section 3.10.5
+  sends it. It waits that long only behind a long stream of orders of
+  other sessions, or after an ABORT in SYN-RECEIVED that lands before the
+  SYN-ACK rebuild when OPEN follows at once. The drop is covered by
+  ``dv/unit/tx_ctrl`` only, because no top-level test can hold a RST back
+  that long.
 * A BUILD command in SYN-SENT is checked against frames of the session
   only when it starts, so a SYN retransmission granted during that build
   could read a slot being written. The SYN-ACK rebuild is not affected.

@@ -445,6 +445,12 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``abort_syn_received``
      - ABORT in SYN-RECEIVED must send a RST at SND.NXT (ISS + 1) and
        close the session.
+   * - ``abort_syn_received_reopen``
+     - As ``abort_syn_received``, with timestamps and window scale agreed
+       in SYN-RECEIVED, so the RST must carry the timestamp option only.
+       The session is then opened again with new ISNs. The new connection
+       must send exactly one SYN and no RST, reach ESTABLISHED and carry
+       an order.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -994,8 +1000,7 @@ testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
 Status
 ------
 
-Every test in the list passes except ``abort_syn_received``, which is
-marked ``fail`` and stands in the known issues.
+Every test in the list passes.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every

@@ -151,8 +151,9 @@ static uint32_t open_unanswered(Bench& bench, int s) {
   return syn_seq;
 }
 
-// The peer's own SYN crosses ours, the engine answers with a SYN-ACK from SYN-RECEIVED
-static void to_syn_received(Bench& bench, int s) {
+// The peer's own SYN crosses ours, the engine answers with a SYN-ACK from SYN-RECEIVED. With
+// options the SYN also offers timestamps and window scale, so both are agreed.
+static void to_syn_received(Bench& bench, int s, bool options = false) {
   uint32_t iss = open_unanswered(bench, s);
   Peer::Session& p = bench.peer.session(s);
   p.irs = iss;
@@ -165,6 +166,12 @@ static void to_syn_received(Bench& bench, int s) {
   syn.ack = 0;
   syn.options.has_mss = true;
   syn.options.mss = p.cfg.mss;
+  if (options) {
+    syn.options.has_ts = true;
+    syn.options.tsval = bench.peer.tsval();
+    syn.options.has_wscale = true;
+    syn.options.wscale = p.cfg.wscale;
+  }
   p.snd_nxt = p.iss + 1;
   p.state = Peer::kSynReceived;
   bench.peer.send_frame(s, syn);
@@ -258,12 +265,45 @@ static void abort_syn_received(Bench& bench) {
   bench.finish();
 }
 
+// ABORT in SYN-RECEIVED with timestamps agreed, then OPEN of the same session. The old
+// connection's RST leaves before the new SYN, and the new connection's handshake and first
+// order are clean.
+static void abort_syn_received_reopen(Bench& bench) {
+  bench.reset(8);
+  bench.configure_global();
+  close_warnings(bench);
+  to_syn_received(bench, 0, true);
+  if (!bench.model.sessions[0].ts_on) bench.fail("timestamps not agreed in SYN-RECEIVED");
+  bench.command(0, reg::kCmdAbort);
+  bench.run_until([&] { return bench.expected_rst[0].empty(); }, 5000, "RST after ABORT in SYN-RECEIVED");
+  bench.settle(100);
+  expect_state(bench, 0, kClosed, "ABORT in SYN-RECEIVED");
+
+  // Reopen with fresh ISNs on both sides
+  size_t mark = bench.tx_log.size();
+  SessionSetup setup = bench.default_setup(0);
+  setup.engine.isn += 0x01000000u;
+  setup.peer.isn += 0x02000000u;
+  bench.configure_session(0, setup);
+  bench.command(0, reg::kCmdOpen);
+  bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && bench.ready_all(0); },
+                  20000, "handshake after reopening");
+  if (!frames_of(bench, 0, mark, [](const Frame& f) { return (f.flags & kRst) != 0; }).empty())
+    bench.fail("session 0: RST sent by the new connection");
+  std::vector<size_t> syns = frames_of(bench, 0, mark, [](const Frame& f) { return (f.flags & kSyn) != 0; });
+  if (syns.size() != 1) bench.fail("session 0: %zu SYNs after reopening, expected 1", syns.size());
+  run_order(bench, make_order(bench, 0, 0, 3), 100);
+  bench.check_session(0, "order after reopening");
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
     register_test("close_paths", close_paths);
     register_test("reset_paths", reset_paths);
     register_test("abort_syn_received", abort_syn_received);
+    register_test("abort_syn_received_reopen", abort_syn_received_reopen);
   }
 } registration;
 }  // namespace
