@@ -427,7 +427,8 @@ module mtoe_tx_arb #(
   // as a cut of the new one
   wire end_ctl = fs_end_valid && is_ctl_kind(fs_end_kind);
   wire end_rtx = fs_end_valid && !is_ctl_kind(fs_end_kind) && (fs_end_kind != `MTOE_STX_ORDER);
-  wire end_reopened = inf_closed_reg && !closed[inf_session_reg];
+  wire end_reopened = inf_closed_reg && !closed[inf_session_reg] &&
+      (fs_end_session == inf_session_reg);
   wire ctl_restore = end_ctl && fs_end_cut && !end_reopened;
   wire rtx_restore = end_rtx && fs_end_cut;
 

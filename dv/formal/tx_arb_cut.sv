@@ -19,6 +19,7 @@ module tx_arb_cut #(
     input wire [`MTOE_SEQ_W-1:0] rtx_una,
 
     input wire [              SESSIONS-1:0] tmpl_ready,
+    input wire [              SESSIONS-1:0] synack_ready,
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
 
@@ -74,6 +75,7 @@ module tx_arb_cut #(
       .rtx_kind      (rtx_kind),
       .rtx_una       (rtx_una),
       .tmpl_ready    (tmpl_ready),
+      .synack_ready  (synack_ready),
       .tcp_state     (tcp_state),
       .tcp_snd_una   (tcp_snd_una),
       .rr_req_valid  (rr_req_valid),
@@ -123,7 +125,9 @@ module tx_arb_cut #(
   // Last end of each session and class, as seen at the ports. A frame
   // withdrawn before its first beat (cut, not sent) was not cut on the wire.
   // The cut goes with its request: a session that closes drops every request
-  // but the RST, and a buffer read that finds nothing ends a retransmission.
+  // but the RST, a session that opens again drops that RST, and a buffer read
+  // that finds nothing ends a retransmission. A RST granted while CLOSED that
+  // ends after the session opened again counts for nothing.
   wire [SESSIONS-1:0] closed;
   reg  [SESSIONS-1:0] closed_prev;
   genvar g;
@@ -133,6 +137,12 @@ module tx_arb_cut #(
     end
   endgenerate
   wire [SESSIONS-1:0] closing = closed & ~closed_prev;
+  wire [SESSIONS-1:0] opening = ~closed & closed_prev;
+
+  reg [SESSIONS-1:0] granted_closed;
+  always @(posedge clk) begin
+    if (fs_valid && fs_ready && !is_rtx(fs_kind)) granted_closed[fs_session] <= closed[fs_session];
+  end
 
   reg [SESSION_W-1:0] read_session;
   always @(posedge clk) begin
@@ -151,11 +161,12 @@ module tx_arb_cut #(
         rtx_cut_next[fs_end_session] = fs_end_cut && fs_end_sent;
       end else begin
         ctl_cut_next[fs_end_session] = fs_end_cut && fs_end_sent &&
+            !(granted_closed[fs_end_session] && !closed[fs_end_session]) &&
             (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
       end
     end
     if (rr_desc_valid && !rr_desc_found) rtx_cut_next[read_session] = 1'b0;
-    ctl_cut_next = ctl_cut_next & ~closing;
+    ctl_cut_next = ctl_cut_next & ~closing & ~opening;
     rtx_cut_next = rtx_cut_next & ~closed;
   end
 

@@ -19,6 +19,7 @@ module tx_arb_hold #(
     input wire [`MTOE_SEQ_W-1:0] rtx_una,
 
     input wire [              SESSIONS-1:0] tmpl_ready,
+    input wire [              SESSIONS-1:0] synack_ready,
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
 
@@ -77,6 +78,7 @@ module tx_arb_hold #(
       .rtx_kind      (rtx_kind),
       .rtx_una       (rtx_una),
       .tmpl_ready    (tmpl_ready),
+      .synack_ready  (synack_ready),
       .tcp_state     (tcp_state),
       .tcp_snd_una   (tcp_snd_una),
       .rr_req_valid  (rr_req_valid),

@@ -36,7 +36,9 @@ module mtoe_tx_arb_cut_chk #(
 
   // Last end of each session and class, a withdrawal not counted as a cut.
   // The cut goes with its request: a close drops every request but the RST,
-  // and a buffer read that finds nothing ends a retransmission.
+  // a reopen drops that RST, and a buffer read that finds nothing ends a
+  // retransmission. A RST granted while CLOSED that ends after a reopen
+  // counts for nothing.
   logic [SESSIONS-1:0] closed;
   logic [SESSIONS-1:0] closed_prev;
   always_comb begin
@@ -48,6 +50,11 @@ module mtoe_tx_arb_cut_chk #(
   always_ff @(posedge clk) begin
     if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
   end
+  logic [SESSIONS-1:0] granted_closed;
+  always_ff @(posedge clk) begin
+    if (fs_valid && fs_ready && !is_rtx(fs_kind)) granted_closed[fs_session] <= closed[fs_session];
+  end
+
   logic [SESSIONS-1:0] ctl_cut_last;
   logic [SESSIONS-1:0] rtx_cut_last;
   logic [SESSIONS-1:0] ctl_cut_next;
@@ -59,10 +66,11 @@ module mtoe_tx_arb_cut_chk #(
       if (is_rtx(fs_end_kind)) rtx_cut_next[fs_end_session] = fs_end_cut && fs_end_sent;
       else
         ctl_cut_next[fs_end_session] = fs_end_cut && fs_end_sent &&
+            !(granted_closed[fs_end_session] && !closed[fs_end_session]) &&
             (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
     end
     if (rr_desc_valid && !rr_desc_found) rtx_cut_next[read_session] = 1'b0;
-    ctl_cut_next = ctl_cut_next & ~(closed & ~closed_prev);
+    ctl_cut_next = ctl_cut_next & ~(closed & ~closed_prev) & ~(~closed & closed_prev);
     rtx_cut_next = rtx_cut_next & ~closed;
   end
   always_ff @(posedge clk) begin
