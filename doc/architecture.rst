@@ -342,9 +342,9 @@ place of the buffer sum that a RST never has.
 A RST still owed when the session is opened again belongs to the old
 connection, so the arbiter drops it as the published state leaves CLOSED.
 OPEN and BUILD clear ``synack_ready`` as their SYN-slot build starts, so
-until then the old RST can still be sent, and after that it waits for the
-drop. Normally it has long gone by then, since a CLOSED session's RST is
-eligible at once and the fairness hold bounds its wait.
+no RST is granted from that slot while it is rewritten. Normally the RST
+has long gone by then, since a CLOSED session's RST is eligible at once
+and the fairness hold bounds its wait.
 
 Receive path
 ------------

@@ -577,7 +577,9 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        class, seen on ``fs_end_*``) was cut on the wire is offered with
        ``fs_cuttable`` low. A withdrawal (cut, not sent) does not count as
        a cut, and the cut is forgotten with its request (the session
-       closes, or a buffer read finds nothing to resend).
+       closes or opens again, or a buffer read finds nothing to resend).
+       A RST granted while CLOSED that ends after the session opened
+       again counts as no cut.
      - The frame engine cuts or withdraws only a frame that was granted
        cuttable.
      - abc pdr, unbounded
