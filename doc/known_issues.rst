@@ -107,8 +107,11 @@ Formal proofs not complete
 Missed cover points
 -------------------
 
-``make coverage`` reaches 97 of the 99 cover points. The 2 below are
-missed because no passing test drives their flow.
+``make coverage`` reaches 97 of the 99 cover points. The 2 below were
+missed because no passing test drove their flow. ``deadline_edges`` now
+drives both (a late field taken in the cycle before the MAC takes beat 5,
+and orders with the MAC ready in every cycle), but ``make coverage`` has
+not been rerun since it was added, so they stay listed.
 
 * ``c_deadline_fold_busy``: no order has a late field still being folded
   at its checksum request (a field taken in the cycle before the MAC
@@ -148,13 +151,11 @@ Weaknesses
   sent, about 50 cycles after the reopening. It is a harmless duplicate
   ACK, but it is not needed. ``wnd_blocked`` can also be wrong for one
   cycle after a message length write, which only moves a window probe.
-* An ACK that arrives just after the RTO expiry that reaches the retry
-  limit has been handed to the session engine does not stop the abort.
-  The keepalive limit has a guard bit for the same race, the RTO limit
-  does not.
-* The keepalive abort comes at the expiry after ``RETRY`` unanswered
-  probes, one later than the RTO's, which aborts at the ``RETRY``-th
-  expiry. The register description states it.
+* With ``RETRY`` at 1 the RTO limit is the first expiry of its run, so an
+  ACK of only part of the outstanding data, taken just after that expiry
+  was handed to the session engine, does not stop the abort. An ACK of
+  everything outstanding does, and with ``RETRY`` of 2 or more any
+  advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
 * A RST owed by the old connection that is still waiting when the host
   opens the session again is dropped, although RFC 9293 section 3.10.5
   sends it. It waits that long only behind a long stream of orders of
@@ -162,9 +163,6 @@ Weaknesses
   SYN-ACK rebuild when OPEN follows at once. The drop is covered by
   ``dv/unit/tx_ctrl`` only, because no top-level test can hold a RST back
   that long.
-* A BUILD command in SYN-SENT is checked against frames of the session
-  only when it starts, so a SYN retransmission granted during that build
-  could read a slot being written. The SYN-ACK rebuild is not affected.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

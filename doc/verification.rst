@@ -153,17 +153,18 @@ checksum example, an RFC 1624 incremental update, a handshake, in-order,
 out-of-order and overlapping data, PAWS, RST and SYN challenges, order
 results, page accounting across a sequence wrap, duplicate and partial
 ACKs, a window shrink, the FIN on the window edge, the old-ACK bound,
-readiness per type, simultaneous open and the full overlay).
+readiness per type, simultaneous open, the full overlay, and the last
+payload beat and a late-field fold on the deadline edges).
 
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A payload beat taken in the cycle the MAC accepts beat 5 is too late, so
-  the order ends DEADLINE. No test places the last beat there.
-* The fold latency of a late field is not given beyond "sampled by t+10
-  always finishes". A late field after t+10 on a beat already taken, with
-  the commit after it, could end SENT or DEADLINE. The testbench reports
-  such stimulus as an error, and no test produces it.
+* The fold latency of a late field is given only at its ends: a field
+  sampled by t+10 always finishes, and one taken in the cycle before the
+  MAC accepts beat 5, or with a commit in that cycle, ends the order
+  DEADLINE. A late field taken between those, on a beat already received,
+  with the commit after it, could end SENT or DEADLINE. The testbench
+  reports such stimulus as an error, and no test produces it.
 * A refused order is resolved at its start, so every commit, abort or late
   field after the start cycle raises a LATE_STROBE exception.
 * A wrong packet length ends the order with LENGTH even after a commit,
@@ -184,6 +185,12 @@ Assumptions where the specification is open
 * A late field for beat 16 or later keeps its overlay entry until the
   order ends. The 11-entry limit is only tested with every field on its
   own beat.
+* PAWS is not applied to a RST, as in the pseudo-code of RFC 7323
+  appendix D, so an exact RST with an old TSval closes the session
+  (``paws_edges``).
+* A SYN-ACK without an MSS option gives a peer MSS of 536 (RFC 9293
+  section 3.7.1). When window scaling is not in use the scale field of
+  ``RB_PEER`` is not compared, because it may show the peer's offer.
 * The specification gives no limit for unanswered keepalives.
   ``keepalive_abort`` expects the RETRY rule of the RTO, a RST and one
   RETRY_LIMIT record.
@@ -416,6 +423,18 @@ testbench or test, or a failed build) is an error whatever it expects.
      - With KEEPALIVE at 40 TSval ticks and RETRY at 3, the peer drops
        every frame. At least one keepalive must be sent, then a RST and one
        RETRY_LIMIT record carrying SND.UNA, and the session is CLOSED.
+   * - ``rto_limit_ack``
+     - With RETRY at 2 and the peer dropping every data frame, each round
+       starts from reset with the same stimulus, and the peer's ACK of
+       everything outstanding enters at one of the 100 cycles before the
+       calibration round's RST. Every round must end either with the ACK
+       taken (no RST, no RETRY_LIMIT record, the session ESTABLISHED as in
+       the model) or with one RETRY_LIMIT record carrying the SND.UNA from
+       before the ACK and a RST. Both outcomes must occur.
+   * - ``build_syn_sent``
+     - While the peer drops the SYN, BUILD is issued at varying gaps until
+       four SYNs have gone out. Every BUILD must be refused with STATE, and
+       the handshake and an order must then complete.
    * - ``return_cut``
      - ABORT while the RTO retransmission of a 1,024-byte segment is on the
        wire, then an order on another session cuts that frame. FREE_PAGES
@@ -451,6 +470,98 @@ testbench or test, or a failed build) is an error whatever it expects.
        The session is then opened again with new ISNs. The new connection
        must send exactly one SYN and no RST, reach ESTABLISHED and carry
        an order.
+   * - ``deadline_edges``
+     - Orders built on the cycle r in which the MAC accepts beat 5, for all
+       32 pacing phases and with the MAC ready in every cycle. The last
+       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field in
+       r-1 or with the commit in r gives DEADLINE, a commit in r counts and
+       one in r+1 does not, and a field after the deciding commit is
+       ignored. Each case must also be the one the model predicts.
+   * - ``rx_window_edges``
+     - A receive window of 4,000 bytes whose right edge lies past 2^32, and
+       an ISN that wraps SND.NXT. One byte on the last SEQ of the window is
+       out of order (duplicate ACK), one on the edge and empty segments on
+       the edge or at RCV.NXT - 1 are dropped as SEQ_WINDOW with one ACK,
+       a RST on the last SEQ draws a challenge ACK, and RSTs on the edge or
+       at RCV.NXT - 1 are dropped silently. Old data draws an ACK, and a
+       segment of ten old and ten new bytes delivers the ten new ones.
+       Data with ACK = SND.NXT + 1 is not delivered. The edges are checked
+       again after RCV.NXT wraps.
+   * - ``zero_window``
+     - WINDOW 0, then the peer fills the old window. With the window at
+       zero one byte at RCV.NXT, an empty segment at RCV.NXT + 1 and a FIN
+       at RCV.NXT are each dropped as SEQ_WINDOW with one ACK, an empty
+       segment at RCV.NXT is taken without an answer, and a RST at
+       RCV.NXT + 1 is dropped silently. WINDOW 2,000 then sends a window
+       update and data is taken.
+   * - ``paws_edges``
+     - TSval one below TS.Recent and 2^31 + 1 ahead of it fail PAWS with
+       one ACK. An equal TSval passes. A newer TSval on an out-of-order
+       segment leaves TS.Recent alone, so the next in-order segment with a
+       smaller but newer TSval passes and sets it. A segment without the
+       option and one 2^31 - 1 ahead pass. Every answer carries TSecr =
+       TS.Recent. An exact RST with an old TSval closes its session.
+   * - ``dupack_rules``
+     - With nothing outstanding, ACKs on SND.UNA are not duplicates. With
+       two orders held, ACKs on SND.UNA that change the window or carry
+       data are not either. Of five true duplicates only the third starts
+       a retransmission, and TX_KIND shows one fast retransmission and no
+       RTO retransmission.
+   * - ``msg_len_ready``
+     - 62 pages held, then starts raised in the cycle in which a
+       ``MSG_LEN01`` write answers. Rewriting the same lengths changes no
+       ``order_ready`` bit and the start is SENT. Growing type 0 to four
+       pages, and changing type 1 within one page, each clear the bit of
+       the changed type in that cycle, leave the other bits alone and
+       refuse the start. Type 1 is then SENT and the session holds 64
+       pages.
+   * - ``exception_records``
+     - Four sessions closed by the peer's FIN, an exact RST, CLOSE through
+       TIME-WAIT and ABORT. Each session's STATE_CHANGE records must list
+       its transitions in order with data 0, the PEER_RST record must
+       carry SEG.SEQ, seven refused commands must give CMD_REFUSED records
+       with opcode, code and the staged ISN or receive window, and packets
+       of 5 and 10 beats for an 8-beat message must give ORDER_LENGTH
+       records carrying 5 and 10.
+   * - ``chack_shared``
+     - CHACK 5. Three in-window RSTs, three SYNs and three ACKs below
+       SND.UNA - MAX.SND.WND in one block of 1,000 TSval ticks draw exactly
+       five challenge ACKs, and every segment is counted by its reason.
+   * - ``peer_options``
+     - A peer window scale of 15 (taken as 14), a peer without window
+       scaling or timestamps, a SYN-ACK without MSS (536 is assumed) and a
+       session that does not ask for scaling. ``RB_PEER`` and
+       ``RB_SND_WND`` must match the model after the handshake and after
+       window updates of 3, 1 and 40,000.
+   * - ``b2b_hostile``
+     - Eight sessions, each taking two or three segments with no gap, so
+       the second is decided before the first is written back: data then
+       a RST at the RCV.NXT it leaves (closes), data then a RST at the
+       RCV.NXT from before it (challenge), an exact RST then data (dropped
+       as STATE), a SYN, a stale TSval or an ACK beyond SND.NXT then data
+       (the data is taken), two segments then a RST at their end, and an
+       in-window RST then data. States, drop counters and good bytes must
+       match the model.
+   * - ``option_parsing``
+     - SYN-ACKs with MSS given twice and TS given twice (the last counts),
+       a window scale of length 4 (skipped) and options after EOL
+       (ignored). ``RB_PEER``, TS.Recent and the settled header layout must
+       follow those rules. Data segments with two TS options are judged on
+       the second, and a stale TS option after EOL does not fail PAWS.
+   * - ``syn_sent_edges``
+     - In SYN-SENT, SYN-ACKs with ACK = ISS and ACK = SND.NXT + 1 must each
+       draw one <SEQ=SEG.ACK><CTL=RST> with a plain 54-byte header, a RST
+       with a bad ACK, a RST without ACK and an ACK without SYN must be
+       dropped silently, and the session must stay in SYN-SENT and then
+       open normally when the peer answers the SYN sent again. On a second
+       session in SYN-RECEIVED an ACK at ISS must draw the same kind of
+       RST.
+   * - ``syn_received_edges``
+     - After a crossed SYN with timestamps, data outside the window, an ACK
+       beyond SND.NXT, a stale TSval and the peer's SYN sent again must
+       each draw exactly one SYN-ACK (SEQ = ISS, ACK = RCV.NXT) and leave
+       the session in SYN-RECEIVED. The ACK of our SYN then establishes
+       it, and it carries an order and data.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -824,8 +935,9 @@ The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
 and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 2
 missed cover points are listed by name
 in the known issues, and ``make coverage`` passes only because they stand
-there. They are flows that no passing test drives: a late field still
-folding at the checksum request, and the MAC ready in every cycle.
+there. They are a late field still folding at the checksum request, and
+the MAC ready in every cycle. ``deadline_edges`` drives both flows, and
+the figures above were measured before it was added.
 
 Run time
 ~~~~~~~~
