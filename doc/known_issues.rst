@@ -164,7 +164,7 @@ Weaknesses
   sends it. It waits that long only behind a long stream of orders of
   other sessions, or after an ABORT in SYN-RECEIVED that lands before the
   SYN-ACK rebuild when OPEN follows at once. The drop is covered by
-  ``dv/unit/tx_ctrl`` only, because no top-level test can hold a RST back
+  ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
   that long.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
