@@ -9,27 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes, except:
-
-* ``abort_syn_received``: an ABORT in SYN-RECEIVED closes the session but
-  sends no RST. RFC 9293 section 3.10.5 and the ABORT command in the
-  interface specification call for <SEQ=SND.NXT><CTL=RST> in every
-  synchronised state but SYN-SENT. The arbiter lets the RST of a CLOSED
-  session out only from a built control slot, and a session in
-  SYN-RECEIVED has none. Letting it out from the SYN slot sends it, but
-  with the SYN's options in its header, so the frame engine must also
-  drop the options of a RST built from that slot.
-
-* ``syn_sent_edges``: the RST that answers an unacceptable SYN-ACK in
-  SYN-SENT (ACK at or below ISS, or beyond SND.NXT) has the right SEQ and
-  flags but a 74-byte header that still carries the SYN's options (NOP,
-  NOP, TS, MSS, NOP, WS), and tshark reports an MSS option on a non-SYN
-  segment. The RST for an ACK at ISS in SYN-RECEIVED carries the rebuilt
-  SYN slot's options the same way (70 bytes). RFC 9293 section 3.10.7.3 calls for <SEQ=SEG.ACK><CTL=RST>, and
-  the interface specification allows options only on the SYN and NOP,
-  NOP, TS once timestamps are agreed. The RST is built from the SYN slot,
-  so the frame engine must drop that slot's options for a RST, as for the
-  RST that ``abort_syn_received`` is missing.
+Every unit testbench and every top-level test passes.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
@@ -167,12 +147,13 @@ Weaknesses
   was handed to the session engine, does not stop the abort. An ACK of
   everything outstanding does, and with ``RETRY`` of 2 or more any
   advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
-* The RST that an ABORT in SYN-RECEIVED requests (``abort_syn_received``)
-  stays pending in the arbiter, because a CLOSED session without a built
-  control slot is never eligible for it. A later OPEN of that session makes
-  it eligible in SYN-SENT, so the new connection could send the old
-  connection's RST from its SYN slot. No test reopens a session after such
-  an ABORT.
+* A RST owed by the old connection that is still waiting when the host
+  opens the session again is dropped, although RFC 9293 section 3.10.5
+  sends it. It waits that long only behind a long stream of orders of
+  other sessions, or after an ABORT in SYN-RECEIVED that lands before the
+  SYN-ACK rebuild when OPEN follows at once. The drop is covered by
+  ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
+  that long.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

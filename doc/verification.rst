@@ -486,6 +486,12 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``abort_syn_received``
      - ABORT in SYN-RECEIVED must send a RST at SND.NXT (ISS + 1) and
        close the session.
+   * - ``abort_syn_received_reopen``
+     - As ``abort_syn_received``, with timestamps and window scale agreed
+       in SYN-RECEIVED, so the RST must carry the timestamp option only.
+       The session is then opened again with new ISNs. The new connection
+       must send exactly one SYN and no RST, reach ESTABLISHED and carry
+       an order.
    * - ``deadline_edges``
      - Orders built on the cycle r in which the MAC accepts beat 5, for all
        32 pacing phases and with the MAC ready in every cycle. The last
@@ -706,7 +712,9 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        class, seen on ``fs_end_*``) was cut on the wire is offered with
        ``fs_cuttable`` low. A withdrawal (cut, not sent) does not count as
        a cut, and the cut is forgotten with its request (the session
-       closes, or a buffer read finds nothing to resend).
+       closes or opens again, or a buffer read finds nothing to resend).
+       A RST granted while CLOSED that ends after the session opened
+       again counts as no cut.
      - The frame engine cuts or withdraws only a frame that was granted
        cuttable.
      - abc pdr, unbounded
@@ -1151,9 +1159,7 @@ received frame and every transmitted frame from fuzz frame N on.
 Status
 ------
 
-Every test in the list passes except ``abort_syn_received`` and
-``syn_sent_edges``, which are marked ``fail`` and stand in the known
-issues.
+Every test in the list passes.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
