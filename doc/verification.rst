@@ -790,7 +790,8 @@ a time limit (``FORMAL_TIMEOUT``, 330 seconds). It prints one line per
 proof with its result, the engine and the depth, and fails on any proof or
 cover task that does not end PASS, a time-out included. The work folders are under
 ``$(BUILD)/formal``. On this 8-core machine, shared with other jobs,
-``make formal`` took 2 min 41 s for the seven proofs and their cover tasks.
+``make formal`` took 2 min 41 s for the seven proofs and their cover
+tasks, and 4 min 21 s with a ``make coverage`` run beside it.
 
 Each property also exists as concurrent SVA in ``dv/checkers/formal``,
 bound to the same module, so it runs in Verilator at full size:
