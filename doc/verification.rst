@@ -944,11 +944,10 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 57 rows of the list expected to
-pass (13 unit testbenches and 44 top-level runs), with the three
-whole-file exclusions of ``dv/coverage/exclusions.txt`` and no others.
-Only a passing run adds data, so ``abort_syn_received``, listed as
-``fail``, adds none.
+Measured by ``make coverage`` over the 72 rows of the list (13 unit
+testbenches and 59 top-level runs, every one expected to pass), with the
+three whole-file exclusions of ``dv/coverage/exclusions.txt`` and no
+others. Only a passing run adds data.
 
 .. list-table::
    :header-rows: 1
@@ -960,12 +959,12 @@ Only a passing run adds data, so ``abort_syn_received``, listed as
      - Counted
    * - Line coverage of ``rtl/``
      - 90 %
-     - 99.2 %
-     - 3,692 of 3,723 lines
+     - 99.3 %
+     - 3,720 of 3,748 lines
    * - Branch coverage of ``rtl/``
      - 90 %
-     - 98.3 %
-     - 1,453 of 1,478 branches
+     - 98.5 %
+     - 1,487 of 1,510 branches
    * - Cover points
      - every point
      - 99 of 99
@@ -973,9 +972,10 @@ Only a passing run adds data, so ``abort_syn_received``, listed as
 
 The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
 ``mtoe_tx_spec.v``, each at 96.2 % of its branches,
-and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The last
-two cover points to be reached are hit by ``line_rate_orders``
-(``c_phase_t7``) and ``deadline_edges`` (``c_deadline_fold_busy``).
+and ``mtoe_tx_frame.v`` has the most lines missed (7 of 237). The last
+two cover points to be reached are ``c_phase_t7``, hit by
+``line_rate_orders`` and ``deadline_edges``, and ``c_deadline_fold_busy``,
+hit by ``deadline_edges``.
 
 Run time
 ~~~~~~~~

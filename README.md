@@ -147,7 +147,7 @@ unless the row names another target.
 | Clock, before placement | 333 MHz on ASAP7 | +808 ps setup slack at WC, +1,521 ps at BC (256,266 cells, 30,658 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr`, `mtoe_stats` and `mtoe_tx_arb` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
 | Control outputs after reset from X | all known | all known on the RTL in Icarus; the netlist not rerun since the fix | `make reset-x`, `make gate` |
-| Coverage | 90 % of lines and of branches, every cover point | 99.2 % of lines, 98.3 % of branches, 99 of 99 cover points | `make coverage` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 7 proofs pass, 5 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
 
