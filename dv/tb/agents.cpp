@@ -299,6 +299,10 @@ void Strategy::reset_cut() {
 
 void Host::drive(Vmtoe_top* top, uint64_t cycle) {
   (void)cycle;
+  rng = rng * 1103515245u + 12345u;
+  exc_ready_ = (int)((rng >> 16) % 1000) < exc_ready_permille;
+  top->m_exc_tready = exc_ready_;
+  if (passive) return;
   top->s_axil_awvalid = 0;
   top->s_axil_wvalid = 0;
   top->s_axil_arvalid = 0;
@@ -316,13 +320,12 @@ void Host::drive(Vmtoe_top* top, uint64_t cycle) {
       top->s_axil_arvalid = !current_->ar_done;
     }
   }
-  rng = rng * 1103515245u + 12345u;
-  exc_ready_ = (int)((rng >> 16) % 1000) < exc_ready_permille;
-  top->m_exc_tready = exc_ready_;
 }
 
 void Host::sample(Vmtoe_top* top, uint64_t cycle) {
-  if (current_) {
+  if (passive) {
+    // The test checks its own accesses
+  } else if (current_) {
     Access& a = *current_;
     if (a.write) {
       bool aw_fire = top->s_axil_awvalid && top->s_axil_awready;

@@ -231,6 +231,8 @@ class Host {
   void reset_cut();
 
   int exc_ready_permille = 1000;
+  // Leaves the AXI4-Lite pins to a test that drives them itself
+  bool passive = false;
   std::vector<Exception> exceptions;
   uint32_t rng = 7;
   bool busy() const { return current_ != nullptr; }
