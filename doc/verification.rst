@@ -556,6 +556,62 @@ testbench or test, or a failed build) is an error whatever it expects.
        each draw exactly one SYN-ACK (SEQ = ISS, ACK = RCV.NXT) and leave
        the session in SYN-RECEIVED. The ACK of our SYN then establishes
        it, and it carries an order and data.
+   * - ``axil_protocol``
+     - The AXI4-Lite pins driven cycle by cycle. AW before W and W before
+       AW are taken in one cycle, a write answers in the next cycle and a
+       parameter write two or more cycles later, a local register reads
+       in one cycle and a counter in two, and ``bvalid``, ``rvalid`` and
+       their data hold while ``bready`` or ``rready`` is low. A second
+       write waits for the first response and a second read for the first
+       data. A read taken with a write of the same register returns the
+       old value, and a read in the next cycle the new one. Byte strobes,
+       a COMMAND write without byte 0, the stored fields of every global
+       register, SLVERR next to the ends of every block, and ignored
+       writes to read-only counters.
+   * - ``axil_unaligned``
+     - Reads and writes at byte offsets 1 to 3 of registers in every block
+       must answer SLVERR and change no register.
+   * - ``reset_state``
+     - Reset while pages are held, timers are armed, an ACK is owed, a
+       record waits for the host and an order frame is on the wire.
+       Afterwards every global and readback register reads its reset
+       value, every counter reads zero, every ``order_ready`` bit is low,
+       and no frame, record, result or strategy beat comes out during
+       three RTO intervals with the fast timers written again. A segment
+       for the old 4-tuple is dropped as NO_SESSION, OPEN is refused with
+       NO_KEY, and the session then opens and carries traffic.
+   * - ``command_matrix``
+     - Eight sessions held in CLOSED without and with a key, SYN-SENT,
+       ESTABLISHED, CLOSE-WAIT, FIN-WAIT-2, LAST-ACK and TIME-WAIT. Every
+       command that the state refuses, READBACK and four unknown opcodes
+       are issued on each (67 refusals). Codes and ``CMD_STATUS`` follow
+       the model, every session keeps its state, and the CMD_REFUSED
+       records come in order with session, opcode, code and the staged ISN
+       or receive window.
+   * - ``send_window_edge``
+     - A peer window of 1,000 bytes with SND.NXT and the send limit on
+       either side of 2^32. A 1,000-byte type is ready and SENT when it
+       ends exactly on the limit and a 1,001-byte type is REFUSED. With 4
+       bytes left and with the limit moved behind SND.NXT by a shrinking
+       window every bit is low and a start is REFUSED. No data frame may
+       end past the highest right edge the peer offered.
+   * - ``param_burst``
+     - With the MAC ready in every cycle and 80 orders back to back on
+       session 0, session 1 is configured twice and its MSS rewritten four
+       times. The parameter registers read the last values, session 1
+       opens with them, and every order is SENT.
+   * - ``close_outstanding``
+     - CLOSE written while an order frame is on the wire, with three
+       segments unacknowledged and the second lost. The order is SENT,
+       a later start is REFUSED, the FIN carries the SEQ after the last
+       order, the RTO resends the lost segment and then the FIN, the peer
+       holds exactly the committed bytes, and after TIME-WAIT every page
+       is free.
+   * - ``order_length_keep``
+     - Payload packets with the right beat count and a last ``tkeep``
+       shorter, longer or other than the message length gives (lengths
+       61, 64, 1 and 8) end LENGTH with one ORDER_LENGTH record carrying
+       the beat count, and the matching ``tkeep`` gives SENT.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -1106,9 +1162,9 @@ testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
 Status
 ------
 
-Every test in the list passes except ``abort_syn_received`` and
-``syn_sent_edges``, which are marked ``fail`` and stand in the known
-issues.
+Every test in the list passes except ``abort_syn_received``,
+``syn_sent_edges`` and ``axil_unaligned``, which are marked ``fail`` and
+stand in the known issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every

@@ -187,6 +187,7 @@ void Strategy::drive(Vmtoe_top* top, uint64_t cycle) {
       int length = length_of(order.session, order.type);
       int tail = length - beat * 8;
       uint8_t keep = (last && tail > 0 && tail < 8) ? (uint8_t)((1 << tail) - 1) : 0xff;
+      if (last && order.last_keep >= 0) keep = (uint8_t)order.last_keep;
       top->s_order_tdata = data;
       top->s_order_tkeep = keep;
       top->s_order_tlast = last;

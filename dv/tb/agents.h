@@ -119,6 +119,7 @@ class Strategy {
     int abort_offset = -1;
     int extra_commit_offset = -1;
     std::vector<Late> late;
+    int last_keep = -1;         // tkeep of the last payload beat, -1 for the one the length gives
     int payload_gap_after = -1; // beat index followed by a stall
     int payload_gap_cycles = 0;
     int delay = 0;              // idle cycles before start is raised

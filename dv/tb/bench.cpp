@@ -280,6 +280,9 @@ OrderRecord Bench::record_of(PendingOrder& o) {
   int length = model.sessions[record.session].cfg.msg_len[record.type];
   int beats = (length + 7) / 8;
   if (o.run.beats_total != beats) record.tlast_beat = o.run.beats_total - 1;
+  int tail = length - (beats - 1) * 8;
+  uint8_t keep = tail < 8 ? (uint8_t)((1 << tail) - 1) : 0xff;
+  record.keep_error = o.run.order.last_keep >= 0 && o.run.beats_total == beats && o.run.order.last_keep != keep;
   if (!o.run.commit_cycles.empty()) record.commit_cycle = (int64_t)o.run.commit_cycles[0];
   if (!o.run.abort_cycles.empty()) record.abort_cycle = (int64_t)o.run.abort_cycles[0];
   for (auto& [c, late] : o.run.late_cycles)

@@ -641,7 +641,7 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
   // in that cycle. An abort still counts in the deadline cycle after it.
   bool commit_in_time = commit_first && order.commit_cycle <= beat5_cycle;
   bool abort_in_time = abort_first && order.abort_cycle <= deadline;
-  bool length_error = order.tlast_beat >= 0 && order.tlast_beat != beats - 1;
+  bool length_error = order.tlast_beat >= 0 && (order.tlast_beat != beats - 1 || order.keep_error);
   bool payload_in = order.payload_beats >= beats && (int64_t)order.last_beat_cycle + 2 <= beat5_cycle;
 
   // A wrong packet length is seen at its tlast, or at beat B-1 without tlast

@@ -194,6 +194,8 @@ struct OrderRecord {
   uint64_t start_cycle = 0;
   int payload_beats = 0;
   int tlast_beat = -1;
+  // The last beat's tkeep disagrees with the length
+  bool keep_error = false;
   uint64_t last_beat_cycle = 0;
   int64_t commit_cycle = -1;
   int64_t abort_cycle = -1;

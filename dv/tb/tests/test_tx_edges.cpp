@@ -1,4 +1,5 @@
-// Transmit side: the send window edge, parameter writes beside orders, and CLOSE with data outstanding
+// Transmit side: the send window edge, parameter writes beside orders, CLOSE with data outstanding
+// and the payload packet's last tkeep
 #include "common.h"
 
 using namespace model;
@@ -265,12 +266,56 @@ static void close_outstanding(Bench& bench) {
   bench.finish();
 }
 
+static void order_length_keep(Bench& bench) {
+  bring_up(bench, {0}, [](int, SessionSetup& setup) {
+    setup.engine.msg_len[0] = 61;
+    setup.engine.msg_len[1] = 64;
+    setup.engine.msg_len[2] = 1;
+    setup.engine.msg_len[3] = 8;
+  });
+
+  // The right number of beats, with the last tkeep shorter, longer or other than the length gives
+  struct Case {
+    int type;
+    int keep;
+    int result;
+  };
+  const Case cases[] = {{0, 0x3f, kLength}, {0, 0x1f, kSent}, {0, 0x0f, kLength}, {0, 0xff, kLength},
+                        {1, 0x7f, kLength}, {1, 0xff, kSent}, {2, 0x03, kLength}, {2, 0x01, kSent},
+                        {3, 0x7f, kLength}, {3, 0x00, kLength}, {3, 0xff, kSent}, {0, 0x1e, kLength}};
+  std::vector<uint32_t> length_beats;
+  for (const Case& c : cases) {
+    Strategy::Order order = make_order(bench, 0, c.type, 3);
+    order.last_keep = c.keep;
+    const Bench::PendingOrder& o = run_order(bench, order, 20);
+    char what[64];
+    snprintf(what, sizeof what, "type %d with last tkeep 0x%02x", c.type, c.keep);
+    expect_outcome(bench, o, c.result, what);
+    if (c.result == kLength) length_beats.push_back((uint32_t)(bench.model.sessions[0].cfg.msg_len[c.type] + 7) / 8);
+  }
+  bench.settle(100);
+  bench.check_session(0, "after the tkeep cases");
+
+  // One ORDER_LENGTH record per packet, carrying its beat count
+  std::vector<uint32_t> records;
+  for (const Host::Exception& e : bench.host.exceptions)
+    if (e.code() == reg::kExcOrderLength) records.push_back(e.data());
+  if (records != length_beats) {
+    bench.fail("%zu ORDER_LENGTH records, expected %zu", records.size(), length_beats.size());
+    for (size_t i = 0; i < records.size(); i++) printf("  ORDER_LENGTH data %u\n", records[i]);
+  }
+  uint32_t counted = bench.counter(reg::kResultBase + 4u * kLength);
+  if (counted != length_beats.size()) bench.fail("RESULT[LENGTH] reads %u, expected %zu", counted, length_beats.size());
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
     register_test("send_window_edge", send_window_edge);
     register_test("param_burst", param_burst);
     register_test("close_outstanding", close_outstanding);
+    register_test("order_length_keep", order_length_keep);
   }
 } registration;
 }  // namespace
