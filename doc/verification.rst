@@ -628,6 +628,15 @@ testbench or test, or a failed build) is an error whatever it expects.
        shorter, longer or other than the message length gives (lengths
        61, 64, 1 and 8) end LENGTH with one ORDER_LENGTH record carrying
        the beat count, and the matching ``tkeep`` gives SENT.
+   * - ``result_timing``
+     - The cycle of each result strobe. REFUSED with commit, abort and a
+       late field in the start cycle raises no LATE_STROBE record, and with
+       them a cycle later one each. An abort answers in the next cycle, a
+       short packet one cycle after its ``tlast`` and a long one one cycle
+       after beat B-1. A 200-byte message aborted or ended LENGTH before
+       its delayed launch puts no frame on the wire. SENT and DEADLINE
+       answer two cycles after the MAC takes beat 5, at seven pacing
+       phases.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,

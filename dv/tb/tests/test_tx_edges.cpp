@@ -1,5 +1,5 @@
 // Transmit side: the send window edge, parameter writes beside orders, CLOSE with data outstanding
-// and the payload packet's last tkeep
+// the payload packet's last tkeep and the cycle of each result
 #include "common.h"
 
 using namespace model;
@@ -309,6 +309,90 @@ static void order_length_keep(Bench& bench) {
   bench.finish();
 }
 
+static void result_timing(Bench& bench) {
+  bring_up(bench, {0, 1}, [](int, SessionSetup& setup) { setup.engine.msg_len[2] = 200; });
+  SessionSetup closed = bench.default_setup(2);
+  bench.configure_session(2, closed);
+
+  // Runs one order and returns its result event, with the number of MAC frames it caused
+  auto run = [&](const Strategy::Order& order, uint64_t* frames) {
+    size_t index = bench.strategy.results.size();
+    uint64_t before = bench.mac_tx.frames;
+    run_order(bench, order, 120);
+    if (frames) *frames = bench.mac_tx.frames - before;
+    if (bench.strategy.results.size() <= index) throw TestAbort{"result"};
+    return std::make_pair(bench.strategy.results[index], &bench.orders.back());
+  };
+  auto expect_cycle = [&](const char* what, uint64_t got, uint64_t want) {
+    if (got != want) bench.fail("%s: result @%llu, expected @%llu", what, (unsigned long long)got, (unsigned long long)want);
+  };
+
+  // REFUSED with every strobe in the start cycle: no LATE_STROBE, and with them a cycle later: one each
+  Strategy::Order refused = make_order(bench, 2, 0, 0);
+  refused.abort_offset = 0;
+  refused.late.push_back({0, 1, 0xff, 0x1122334455667788ull});
+  uint64_t frames = 0;
+  auto [event, o] = run(refused, &frames);
+  if (!o->refused || event.code != kRefused || frames)
+    bench.fail("start on a closed session: code %d, %llu frames", event.code, (unsigned long long)frames);
+  Strategy::Order refused_late = make_order(bench, 2, 0, 1);
+  refused_late.abort_offset = 2;
+  refused_late.late.push_back({1, 1, 0x0f, 0x55667788ull});
+  run(refused_late, nullptr);
+
+  // An abort before the deadline answers in the next cycle
+  Strategy::Order aborted = make_order(bench, 0, 0, -1);
+  aborted.abort_offset = 4;
+  std::tie(event, o) = run(aborted, nullptr);
+  expect_outcome(bench, *o, kAborted, "abort at t+4");
+  expect_cycle("abort at t+4", event.cycle, o->run.abort_cycles[0] + 1);
+
+  // LENGTH answers one cycle after its tlast, or after beat B-1 of a long packet
+  Strategy::Order short_packet = make_order(bench, 0, 0, 6);
+  short_packet.beats = 3;
+  std::tie(event, o) = run(short_packet, nullptr);
+  expect_outcome(bench, *o, kLength, "3 of 8 beats");
+  expect_cycle("3 of 8 beats", event.cycle, o->run.last_beat_cycle + 1);
+  Strategy::Order long_packet = make_order(bench, 0, 0, 10);
+  long_packet.beats = 10;
+  std::tie(event, o) = run(long_packet, nullptr);
+  expect_outcome(bench, *o, kLength, "10 of 8 beats");
+  expect_cycle("10 of 8 beats", event.cycle, o->run.start_cycle + 7 + 1);
+
+  // A delayed launch is cancelled by an abort or a LENGTH that comes first, so no frame goes out
+  Strategy::Order long_abort = make_order(bench, 0, 2, -1);
+  long_abort.abort_offset = 3;
+  std::tie(event, o) = run(long_abort, &frames);
+  expect_outcome(bench, *o, kAborted, "200-byte message aborted at t+3");
+  expect_cycle("200-byte message aborted at t+3", event.cycle, o->run.abort_cycles[0] + 1);
+  if (frames) bench.fail("200-byte message aborted before its launch: %llu frames on the wire", (unsigned long long)frames);
+  Strategy::Order long_short = make_order(bench, 0, 2, 20);
+  long_short.beats = 5;
+  std::tie(event, o) = run(long_short, &frames);
+  expect_outcome(bench, *o, kLength, "200-byte message with 5 beats");
+  expect_cycle("200-byte message with 5 beats", event.cycle, o->run.last_beat_cycle + 1);
+  if (frames) bench.fail("200-byte message ended LENGTH before its launch: %llu frames on the wire", (unsigned long long)frames);
+
+  // Orders decided at the deadline answer in r+2, on both sessions and for every pacing phase
+  for (int phase = 0; phase < 32; phase += 5) {
+    bench.mac_tx.phase = phase;
+    Strategy::Order sent = make_order(bench, phase % 2, 1, 3);
+    std::tie(event, o) = run(sent, &frames);
+    expect_outcome(bench, *o, kSent, "SENT");
+    if (o->beat5_cycle < 0 || event.cycle != (uint64_t)o->beat5_cycle + 2)
+      bench.fail("SENT at phase %d: result @%llu, beat 5 taken @%lld", phase, (unsigned long long)event.cycle,
+                 (long long)o->beat5_cycle);
+    Strategy::Order late = make_order(bench, phase % 2, 3, -1);
+    std::tie(event, o) = run(late, &frames);
+    expect_outcome(bench, *o, kDeadline, "DEADLINE");
+    if (o->beat5_cycle < 0 || event.cycle != (uint64_t)o->beat5_cycle + 2)
+      bench.fail("DEADLINE at phase %d: result @%llu, beat 5 taken @%lld", phase, (unsigned long long)event.cycle,
+                 (long long)o->beat5_cycle);
+  }
+  bench.settle(100);
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -316,6 +400,7 @@ struct Register {
     register_test("param_burst", param_burst);
     register_test("close_outstanding", close_outstanding);
     register_test("order_length_keep", order_length_keep);
+    register_test("result_timing", result_timing);
   }
 } registration;
 }  // namespace
