@@ -107,7 +107,8 @@ Reference model
 * loss recovery: fast retransmission on the third duplicate ACK, the
   recovery point, retransmission of the new head on a partial ACK, and the
   RTO retransmission that the testbench sees on the wire;
-* the order rules: REFUSED, LENGTH, the first of commit and abort decides
+* the order rules: REFUSED, LENGTH (a wrong beat count, or a last
+  ``tkeep`` that disagrees with the length), the first of commit and abort decides
   (abort wins a tie), ABORTED, DEADLINE, WINDOW, STATE and SENT at the
   deadline, late fields with the newest byte winning, the 11-entry overlay
   for beats 16 and up (a field for such a beat that has not arrived takes
@@ -637,6 +638,13 @@ testbench or test, or a failed build) is an error whatever it expects.
        its delayed launch puts no frame on the wire. SENT and DEADLINE
        answer two cycles after the MAC takes beat 5, at seven pacing
        phases.
+   * - ``exc_stream_order``
+     - Second commits (LATE_STROBE) and refused OPENs (CMD_REFUSED) on two
+       sessions, one record per step. With the host taking records in 15 %
+       of cycles all 90 arrive in the order raised and nothing is dropped.
+       With the stream held off, of 160 records the earliest 138 or more
+       are delivered in order after release, and the rest are the newest
+       and counted in ``EXC_DROPPED``.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,

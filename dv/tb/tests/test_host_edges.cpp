@@ -1,4 +1,5 @@
-// Host side: the AXI4-Lite protocol itself and the state a reset leaves behind
+// Host side: the AXI4-Lite protocol, the state a reset leaves behind, command refusals and the
+// exception stream
 #include "common.h"
 
 using namespace model;
@@ -613,6 +614,86 @@ static void axil_unaligned(Bench& bench) {
   bench.finish();
 }
 
+static void exc_stream_order(Bench& bench) {
+  bring_up(bench, {0, 1});
+
+  // Each step raises exactly one record: a second commit (LATE_STROBE with the order's SEQ) or a
+  // refused OPEN (CMD_REFUSED with the staged ISN). Steps do not overlap, so the stream must keep
+  // their order.
+  struct Raised {
+    int code;
+    int session;
+    uint32_t data;
+  };
+  std::vector<Raised> raised;
+  uint32_t isn = 0x7e570000u;
+  auto step = [&](int k) {
+    int s = k % 2;
+    if (k % 3 == 0) {
+      bench.host.write(reg::kIsn, ++isn);
+      bench.command(s, reg::kCmdOpen);
+      raised.push_back({reg::kExcCmdRefused, s, isn});
+    } else {
+      Strategy::Order order = make_order(bench, s, 3, 2);
+      order.extra_commit_offset = 4;
+      const Bench::PendingOrder& o = run_order(bench, order, 4);
+      raised.push_back({reg::kExcLateStrobe, s, o.seq});
+    }
+  };
+  auto delivered = [&]() {
+    std::vector<Raised> got;
+    for (const Host::Exception& e : bench.host.exceptions)
+      if (e.code() == reg::kExcCmdRefused || e.code() == reg::kExcLateStrobe)
+        got.push_back({e.code(), e.session(), e.data()});
+    return got;
+  };
+  auto compare = [&](const char* where, const std::vector<Raised>& got, size_t count) {
+    if (got.size() != count) bench.fail("%s: %zu records delivered, expected %zu", where, got.size(), count);
+    for (size_t i = 0; i < std::min(got.size(), count); i++)
+      if (got[i].code != raised[i].code || got[i].session != raised[i].session || got[i].data != raised[i].data) {
+        bench.fail("%s: record %zu is code %d session %d data 0x%08x, raised as code %d session %d data 0x%08x", where,
+                   i, got[i].code, got[i].session, got[i].data, raised[i].code, raised[i].session, raised[i].data);
+        break;
+      }
+  };
+
+  // The host takes a record in about one cycle of seven, slower than they come for a while
+  bench.host.exc_ready_permille = 150;
+  for (int k = 0; k < 90; k++) step(k);
+  bench.run_until([&] { return delivered().size() >= raised.size(); }, 20000, "records to drain");
+  bench.run(200);
+  compare("host at 15 %", delivered(), raised.size());
+  if (bench.host.read(reg::kExcDropped) != 0) bench.fail("EXC_DROPPED is not zero with the queues never full");
+
+  // Held off until the queues overflow: the earliest records are kept, the newest dropped
+  size_t first = raised.size();
+  size_t already = delivered().size();
+  bench.host.exc_ready_permille = 0;
+  for (int k = 0; k < 160; k++) step(k);
+  uint32_t dropped = bench.host.read(reg::kExcDropped);
+  bench.host.exc_ready_permille = 1000;
+  bench.run(500);
+  std::vector<Raised> got = delivered();
+  std::vector<Raised> second(got.begin() + (long)already, got.end());
+  size_t kept = raised.size() - first - dropped;
+  printf("%zu records raised while held, %zu kept, %u dropped\n", raised.size() - first, second.size(), dropped);
+  if (kept < 138) bench.fail("only %zu records kept, the queues hold 138", kept);
+  std::vector<Raised> tail(raised.begin() + (long)first, raised.end());
+  raised = tail;
+  compare("host held off", second, kept);
+
+  // The dropped records are the newest, and no longer expected at the end
+  for (size_t i = kept; i < raised.size(); i++) {
+    const Raised& r = raised[i];
+    bench.expected_exceptions[r.code]--;
+    if (r.code == reg::kExcLateStrobe) {
+      auto it = bench.expected_late_records.find({r.session, 0, r.data});
+      if (it != bench.expected_late_records.end()) bench.expected_late_records.erase(it);
+    }
+  }
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -620,6 +701,7 @@ struct Register {
     register_test("reset_state", reset_state);
     register_test("axil_unaligned", axil_unaligned);
     register_test("command_matrix", command_matrix);
+    register_test("exc_stream_order", exc_stream_order);
   }
 } registration;
 }  // namespace
