@@ -9,17 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes, except:
-
-* ``axil_unaligned``: a read or write at byte offset 1 to 3 of a session
-  parameter register (0x104 to 0x130) or of a ``DROP`` counter answers
-  OKAY, where the register map calls for SLVERR on every address not word
-  aligned. A write there lands on the aligned parameter register and is
-  broadcast to the units, so a stray write of zero to 0x129 clears both
-  message lengths of the selected session and drops its ``order_ready``
-  bits. The global, command, readback and other counter blocks answer
-  SLVERR, so the fault is most likely in the address decode of
-  ``mtoe_regs``, which must check bits [1:0] in those two blocks too.
+Every unit testbench and every top-level test passes.
 
 The reset check of ``make gate`` has not been rerun on a netlist since
 ``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's

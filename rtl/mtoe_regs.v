@@ -191,18 +191,18 @@ module mtoe_regs #(
   function is_counter;
     input [ADDR_W-1:0] addr;
     begin
-      is_counter = ((addr >= A_DROP_FIRST) && (addr <= A_DROP_LAST))
+      is_counter = (addr[1:0] == 2'b00) && (((addr >= A_DROP_FIRST) && (addr <= A_DROP_LAST))
           || (addr == A_RX_LO) || (addr == A_RX_HI) || (addr == A_TX_LO)
           || (addr == A_TX_HI) || (addr == A_DELIVERED)
           || ((addr >= A_KIND_BASE) && (addr <= A_KIND_LAST))
-          || ((addr >= A_RESULT_BASE) && (addr <= A_RESULT_LAST));
+          || ((addr >= A_RESULT_BASE) && (addr <= A_RESULT_LAST)));
     end
   endfunction
 
   function is_param;
     input [ADDR_W-1:0] addr;
     begin
-      is_param = (addr >= A_PRM_FIRST) && (addr <= A_PRM_LAST);
+      is_param = (addr[1:0] == 2'b00) && (addr >= A_PRM_FIRST) && (addr <= A_PRM_LAST);
     end
   endfunction
 
