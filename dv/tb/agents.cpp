@@ -187,6 +187,7 @@ void Strategy::drive(Vmtoe_top* top, uint64_t cycle) {
       int length = length_of(order.session, order.type);
       int tail = length - beat * 8;
       uint8_t keep = (last && tail > 0 && tail < 8) ? (uint8_t)((1 << tail) - 1) : 0xff;
+      if (last && order.last_keep >= 0) keep = (uint8_t)order.last_keep;
       top->s_order_tdata = data;
       top->s_order_tkeep = keep;
       top->s_order_tlast = last;
@@ -299,6 +300,10 @@ void Strategy::reset_cut() {
 
 void Host::drive(Vmtoe_top* top, uint64_t cycle) {
   (void)cycle;
+  rng = rng * 1103515245u + 12345u;
+  exc_ready_ = (int)((rng >> 16) % 1000) < exc_ready_permille;
+  top->m_exc_tready = exc_ready_;
+  if (passive) return;
   top->s_axil_awvalid = 0;
   top->s_axil_wvalid = 0;
   top->s_axil_arvalid = 0;
@@ -316,13 +321,12 @@ void Host::drive(Vmtoe_top* top, uint64_t cycle) {
       top->s_axil_arvalid = !current_->ar_done;
     }
   }
-  rng = rng * 1103515245u + 12345u;
-  exc_ready_ = (int)((rng >> 16) % 1000) < exc_ready_permille;
-  top->m_exc_tready = exc_ready_;
 }
 
 void Host::sample(Vmtoe_top* top, uint64_t cycle) {
-  if (current_) {
+  if (passive) {
+    // The test checks its own accesses
+  } else if (current_) {
     Access& a = *current_;
     if (a.write) {
       bool aw_fire = top->s_axil_awvalid && top->s_axil_awready;
