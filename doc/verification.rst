@@ -1017,8 +1017,8 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 72 rows of the list (13 unit
-testbenches and 59 top-level runs, every one expected to pass), with the
+Measured by ``make coverage`` over the 82 rows of the list (13 unit
+testbenches and 69 top-level runs, every one expected to pass), with the
 three whole-file exclusions of ``dv/coverage/exclusions.txt`` and no
 others. Only a passing run adds data.
 
@@ -1033,7 +1033,7 @@ others. Only a passing run adds data.
    * - Line coverage of ``rtl/``
      - 90 %
      - 99.3 %
-     - 3,720 of 3,748 lines
+     - 3,721 of 3,747 lines
    * - Branch coverage of ``rtl/``
      - 90 %
      - 98.5 %
