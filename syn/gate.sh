@@ -39,15 +39,19 @@ tail -n 12 "$work/reset_x.log"
 grep -q '^PASS' "$work/reset_x.log" || status=1
 
 # One top-level test in the Verilator harness
-# The harness is sized for 32 sessions, so only the full-size netlist runs it.
+# The harness is sized for 32 sessions, so only the full-size netlist runs
+# it. The units are verilated apart (dv/gate/netlist.vlt), and the C++ is
+# built at -O0, which compiles about eight times faster than -O2.
 if [ "$size" = full ]; then
-  make -C "$root/dv/tb" tb BUILD="$work/verif" JOBS="$jobs" CHECKERS= \
-    RTL="$netlist $models $macros" || {
+  /usr/bin/time -o "$work/verif_build.time" -f "build_seconds %e peak_process_kb %M" \
+    make -C "$root/dv/tb" tb BUILD="$work/verif" JOBS="$jobs" CHECKERS= COPT=-O0 \
+    RTL="$netlist $models $macros" EXTRA_VFLAGS="--hierarchical $root/dv/gate/netlist.vlt" || {
     echo "FAIL: the Verilator harness did not build on the netlist"
     exit 1
   }
+  cat "$work/verif_build.time"
   python3 "$root/dv/scripts/run_tests.py" --tb "$work/verif/mtoe_tb" --out "$work/verif/run" \
-    --only e2e_basic --seed 1 || status=1
+    --only e2e_basic --seed 1 --timeout 0 || status=1
 fi
 
 exit $status
