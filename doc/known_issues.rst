@@ -20,12 +20,14 @@ Every unit testbench and every top-level test passes, except:
   with the SYN's options in its header, so the frame engine must also
   drop the options of a RST built from that slot.
 
-The reset check of ``make gate`` has not been rerun on a netlist since
-``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
-handshake. The same check on the RTL in Icarus (``make reset-x``, run by
-CI) passes, and failed before the change. ``e2e_basic`` on the netlist in
-the Verilator harness has not run, because the harness build on the
-full-size netlist did not finish.
+``e2e_basic`` has not run on the netlist, so ``make gate`` does not
+finish. Verilator 5.052 builds every unit of the full-size netlist as a
+hierarchical block in about 23 min with JOBS=2, but the top-level run of
+that build still reads the whole netlist and stalls in the same module
+inlining loop as the flat build (and in scope building with
+``-fno-inline``). The next step is a top-level run that sees only the
+units' ports, or a Verilator whose inliner copes with 35,000 instances of one cell
+type. The reset check on the netlist passes.
 
 Targets not yet met or not measured
 -----------------------------------

@@ -975,6 +975,71 @@ table: M07, whose stuck-enable fault gives the line its own text, and M17,
 which changes only the reset value of a register that every command loads
 in the cycle it is first used.
 
+Gate-level check
+----------------
+
+``make gate`` runs outside CI on the netlist that ``make synth`` writes,
+with the ASAP7 standard-cell models shipped with OpenROAD-flow-scripts
+and the macro models in ``dv/macros``. It has two parts, and both must
+pass.
+
+* Reset from X in Icarus. ``dv/gate/reset_x_tb.v`` holds every input
+  but the clock and reset at zero, asserts reset for 4 cycles from an
+  all-unknown state and then runs 200 cycles. Every control output
+  (tvalid, tready, tlast and tuser of each stream, the AXI4-Lite
+  handshakes, the exception stream, ``m_result_valid`` and
+  ``order_ready``) must be known from the second reset cycle on. The
+  RTL runs the same testbench in CI (``make reset-x``).
+* ``e2e_basic`` with seed 1 in ``mtoe_tb``, built on the netlist. The
+  bound checkers are left out, because they bind to RTL modules and
+  signals that the netlist no longer has. Everything the test checks
+  against the reference model and tshark stays on.
+
+The only flop in the netlist is ``DFFHQx4``, whose model is a sequential
+UDP with a specify block. Icarus and Verilator 5.052 both simulate the
+UDP, and the specify blocks only carry zero delays, so Icarus's "sorry"
+messages about ``ifnone`` edge paths and Verilator's SPECIFYIGN warnings
+can be ignored.
+
+Flattened, the netlist does not get through Verilator, because its module
+inlining pass, faced with up to 35,000 instances of one cell type, had
+not finished when we stopped it. ``make gate`` therefore builds each unit
+as a hierarchical block (``dv/gate/netlist.vlt``), and compiles the C++
+at ``-O0``, which is several times faster than ``-O2`` on code of this
+size. The top-level run of the hierarchical build, however, still reads
+the whole netlist and stalls in the same pass, so ``e2e_basic`` has not
+yet run on the netlist (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run on the netlist of ``make synth``
+     - Result
+     - Wall time
+     - Peak memory
+   * - Icarus compile and reset from X
+     - pass
+     - 48 s and 40 s
+     - 2.7 GB
+   * - Verilator, 14 unit blocks and their C++
+     - built
+     - 23 min
+     - 6.6 GB in all
+   * - Verilator, top-level run
+     - stopped after 8 min
+     - not finished
+     - 3.5 GB
+
+The figures are from ``make gate`` on the netlist of 259,408 cells, on
+the 8-core machine shared with two layout runs, with JOBS=2.
+
+To see that the reset check can fail, ``mtoe_rx_deliver`` was
+resynthesized from the RTL with the handshake qualification of
+``m_strat_tlast`` and ``m_strat_tuser`` taken out and put in place of
+its module in the netlist. The check then reports both outputs unknown
+in each of the 200 cycles after reset.
+
 Running
 -------
 

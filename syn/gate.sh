@@ -41,7 +41,7 @@ grep -q '^PASS' "$work/reset_x.log" || status=1
 # One top-level test in the Verilator harness
 # The harness is sized for 32 sessions, so only the full-size netlist runs
 # it. The units are verilated apart (dv/gate/netlist.vlt), and the C++ is
-# built at -O0, which compiles about eight times faster than -O2.
+# built at -O0, which compiles several times faster than -O2.
 if [ "$size" = full ]; then
   /usr/bin/time -o "$work/verif_build.time" -f "build_seconds %e peak_process_kb %M" \
     make -C "$root/dv/tb" tb BUILD="$work/verif" JOBS="$jobs" CHECKERS= COPT=-O0 \

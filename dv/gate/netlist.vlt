@@ -1,7 +1,6 @@
 `verilator_config
-// Each unit is verilated on its own. With the netlist flattened, module
-// inlining counts the instances of a cell type again for each instance, and
-// at up to 35,000 instances a type it did not finish.
+// Each unit is verilated on its own, because module inlining did not finish
+// on the flattened netlist, which has up to 35,000 instances of a cell type.
 hier_block -module "*.u_*"
 lint_off -rule SPECIFYIGN
 lint_off -rule TIMESCALEMOD

@@ -75,7 +75,8 @@ targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
 - `make gate` runs `e2e_basic` in the Verilator harness on the `make synth`
   netlist with the flow's ASAP7 cell models and the macro models in
   `dv/macros`, and checks in Icarus that every control output is known
-  after a reset from unknown state.
+  after a reset from unknown state. The reset check passes, but the
+  Verilator build does not yet finish (`doc/known_issues.rst`).
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, tshark and scapy
 (Debian packages), rumur for the models, OpenROAD-flow-scripts for
@@ -146,7 +147,7 @@ unless the row names another target.
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +808 ps setup slack at WC, +1,521 ps at BC (256,266 cells, 30,658 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr`, `mtoe_stats` and `mtoe_tx_arb` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
-| Control outputs after reset from X | all known | all known on the RTL in Icarus; the netlist not rerun since the fix | `make reset-x`, `make gate` |
+| Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.2 % of lines, 98.3 % of branches, 97 of 99 cover points (the 2 misses are listed) | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 6 proofs pass, 4 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
