@@ -9,16 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes, except:
-
-* ``abort_syn_received``: an ABORT in SYN-RECEIVED closes the session but
-  sends no RST. RFC 9293 section 3.10.5 and the ABORT command in the
-  interface specification call for <SEQ=SND.NXT><CTL=RST> in every
-  synchronised state but SYN-SENT. The arbiter lets the RST of a CLOSED
-  session out only from a built control slot, and a session in
-  SYN-RECEIVED has none. Letting it out from the SYN slot sends it, but
-  with the SYN's options in its header, so the frame engine must also
-  drop the options of a RST built from that slot.
+Every unit testbench and every top-level test passes.
 
 ``e2e_basic`` has not run on the netlist, so ``make gate`` does not
 finish. Verilator 5.052 builds every unit of the full-size netlist as a
@@ -72,12 +63,15 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
-* The fuzz target of 200,000 frames is met on seed 1 only. Seed 2 passes
-  103,000 frames, past the exact peer RST at frames 102,080 to 102,082,
-  and at 200,000 frames stops at frames 191,162 to 191,164: session 0
-  sends a 24-byte data frame at SND.UNA that matches no segment the model
-  holds. The cause is not yet known. CI runs two seeds of 15,000 frames,
-  which pass.
+* The fuzz target of 200,000 frames is checked outside CI by
+  ``make -C dv/tb fuzz-long`` on seeds 1 and 2, which both pass, and seed
+  3 passed one run of the same length. CI runs seeds 1 and 2 at 15,000
+  frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
+  peer RST entered 6 cycles before session 0's RTO retransmission of a
+  24-byte segment started. The engine had granted that retransmission
+  before the RST took effect and sent it whole, as specified, but the
+  model had already dropped the segment when the RST entered. That was a
+  testbench fault, and ``rst_before_rtx`` now covers the case.
 * Yosys's FSM extraction is switched off in the flow, because it does not
   finish on the session select in ``mtoe_rx_deliver``.
 
@@ -118,8 +112,11 @@ Formal proofs not complete
 Missed cover points
 -------------------
 
-``make coverage`` reaches 97 of the 99 cover points. The 2 below are
-missed because no passing test drives their flow.
+``make coverage`` reaches 97 of the 99 cover points. The 2 below were
+missed because no passing test drove their flow. ``deadline_edges`` now
+drives both (a late field taken in the cycle before the MAC takes beat 5,
+and orders with the MAC ready in every cycle), but ``make coverage`` has
+not been rerun since it was added, so they stay listed.
 
 * ``c_deadline_fold_busy``: no order has a late field still being folded
   at its checksum request (a field taken in the cycle before the MAC
@@ -159,22 +156,18 @@ Weaknesses
   sent, about 50 cycles after the reopening. It is a harmless duplicate
   ACK, but it is not needed. ``wnd_blocked`` can also be wrong for one
   cycle after a message length write, which only moves a window probe.
-* An ACK that arrives just after the RTO expiry that reaches the retry
-  limit has been handed to the session engine does not stop the abort.
-  The keepalive limit has a guard bit for the same race, the RTO limit
-  does not.
-* The keepalive abort comes at the expiry after ``RETRY`` unanswered
-  probes, one later than the RTO's, which aborts at the ``RETRY``-th
-  expiry. The register description states it.
-* The RST that an ABORT in SYN-RECEIVED requests (``abort_syn_received``)
-  stays pending in the arbiter, because a CLOSED session without a built
-  control slot is never eligible for it. A later OPEN of that session makes
-  it eligible in SYN-SENT, so the new connection could send the old
-  connection's RST from its SYN slot. No test reopens a session after such
-  an ABORT.
-* A BUILD command in SYN-SENT is checked against frames of the session
-  only when it starts, so a SYN retransmission granted during that build
-  could read a slot being written. The SYN-ACK rebuild is not affected.
+* With ``RETRY`` at 1 the RTO limit is the first expiry of its run, so an
+  ACK of only part of the outstanding data, taken just after that expiry
+  was handed to the session engine, does not stop the abort. An ACK of
+  everything outstanding does, and with ``RETRY`` of 2 or more any
+  advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
+* A RST owed by the old connection that is still waiting when the host
+  opens the session again is dropped, although RFC 9293 section 3.10.5
+  sends it. It waits that long only behind a long stream of orders of
+  other sessions, or after an ABORT in SYN-RECEIVED that lands before the
+  SYN-ACK rebuild when OPEN follows at once. The drop is covered by
+  ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
+  that long.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

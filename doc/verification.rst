@@ -107,7 +107,8 @@ Reference model
 * loss recovery: fast retransmission on the third duplicate ACK, the
   recovery point, retransmission of the new head on a partial ACK, and the
   RTO retransmission that the testbench sees on the wire;
-* the order rules: REFUSED, LENGTH, the first of commit and abort decides
+* the order rules: REFUSED, LENGTH (a wrong beat count, or a last
+  ``tkeep`` that disagrees with the length), the first of commit and abort decides
   (abort wins a tie), ABORTED, DEADLINE, WINDOW, STATE and SENT at the
   deadline, late fields with the newest byte winning, the 11-entry overlay
   for beats 16 and up (a field for such a beat that has not arrived takes
@@ -153,17 +154,18 @@ checksum example, an RFC 1624 incremental update, a handshake, in-order,
 out-of-order and overlapping data, PAWS, RST and SYN challenges, order
 results, page accounting across a sequence wrap, duplicate and partial
 ACKs, a window shrink, the FIN on the window edge, the old-ACK bound,
-readiness per type, simultaneous open and the full overlay).
+readiness per type, simultaneous open, the full overlay, and the last
+payload beat and a late-field fold on the deadline edges).
 
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A payload beat taken in the cycle the MAC accepts beat 5 is too late, so
-  the order ends DEADLINE. No test places the last beat there.
-* The fold latency of a late field is not given beyond "sampled by t+10
-  always finishes". A late field after t+10 on a beat already taken, with
-  the commit after it, could end SENT or DEADLINE. The testbench reports
-  such stimulus as an error, and no test produces it.
+* The fold latency of a late field is given only at its ends: a field
+  sampled by t+10 always finishes, and one taken in the cycle before the
+  MAC accepts beat 5, or with a commit in that cycle, ends the order
+  DEADLINE. A late field taken between those, on a beat already received,
+  with the commit after it, could end SENT or DEADLINE. The testbench
+  reports such stimulus as an error, and no test produces it.
 * A refused order is resolved at its start, so every commit, abort or late
   field after the start cycle raises a LATE_STROBE exception.
 * A wrong packet length ends the order with LENGTH even after a commit,
@@ -178,12 +180,26 @@ Assumptions where the specification is open
   The testbench accepts that for a segment that was the first
   unacknowledged one before the latest ACK, when the frame starts at most
   1,000 cycles after that ACK entered, and compares its bytes as usual.
+* A retransmission granted before a received segment closes its session
+  is sent whole, as for a peer RST while a retransmission is sent. The
+  model keeps the segments that the session held at the close, and the
+  testbench accepts a retransmission of one of them, with its bytes
+  compared as usual, when beat 0 is presented at most one cycle after the
+  close is published (L + 8 or L + 9). Beat 0 comes at least two cycles
+  after the grant, so such a frame was granted while the session was
+  still open.
 * The specification gives no reclaim latency, so the end-of-check
   comparison of FREE_PAGES with the model polls for up to 2,000 cycles
   before it fails. An ACK can enter while the readback command runs.
 * A late field for beat 16 or later keeps its overlay entry until the
   order ends. The 11-entry limit is only tested with every field on its
   own beat.
+* PAWS is not applied to a RST, as in the pseudo-code of RFC 7323
+  appendix D, so an exact RST with an old TSval closes the session
+  (``paws_edges``).
+* A SYN-ACK without an MSS option gives a peer MSS of 536 (RFC 9293
+  section 3.7.1). When window scaling is not in use the scale field of
+  ``RB_PEER`` is not compared, because it may show the peer's offer.
 * The specification gives no limit for unanswered keepalives.
   ``keepalive_abort`` expects the RETRY rule of the RTO, a RST and one
   RETRY_LIMIT record.
@@ -416,10 +432,30 @@ testbench or test, or a failed build) is an error whatever it expects.
      - With KEEPALIVE at 40 TSval ticks and RETRY at 3, the peer drops
        every frame. At least one keepalive must be sent, then a RST and one
        RETRY_LIMIT record carrying SND.UNA, and the session is CLOSED.
+   * - ``rto_limit_ack``
+     - With RETRY at 2 and the peer dropping every data frame, each round
+       starts from reset with the same stimulus, and the peer's ACK of
+       everything outstanding enters at one of the 100 cycles before the
+       calibration round's RST. Every round must end either with the ACK
+       taken (no RST, no RETRY_LIMIT record, the session ESTABLISHED as in
+       the model) or with one RETRY_LIMIT record carrying the SND.UNA from
+       before the ACK and a RST. Both outcomes must occur.
+   * - ``build_syn_sent``
+     - While the peer drops the SYN, BUILD is issued at varying gaps until
+       four SYNs have gone out. Every BUILD must be refused with STATE, and
+       the handshake and an order must then complete.
    * - ``return_cut``
      - ABORT while the RTO retransmission of a 1,024-byte segment is on the
        wire, then an order on another session cuts that frame. FREE_PAGES
        must match the model, and the slot reopens and carries an order.
+   * - ``rst_before_rtx``
+     - Sixteen rounds of a 24-byte order lost on its way to the peer,
+       three duplicate ACKs and an exact RST 0 to 7 idle cycles after the
+       third, with and without the timestamp option. The fast
+       retransmission must go out in every round with the committed
+       bytes, although the RST has already entered in some rounds and is
+       decided just after the grant in all of them. The session must then
+       read back CLOSED with the model's free pages.
    * - ``cut_withdrawn``
      - An out-of-order segment owes a duplicate ACK, and an order starts 0
        to 27 cycles after it. When the order met no beat of the duplicate
@@ -445,6 +481,176 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``abort_syn_received``
      - ABORT in SYN-RECEIVED must send a RST at SND.NXT (ISS + 1) and
        close the session.
+   * - ``abort_syn_received_reopen``
+     - As ``abort_syn_received``, with timestamps and window scale agreed
+       in SYN-RECEIVED, so the RST must carry the timestamp option only.
+       The session is then opened again with new ISNs. The new connection
+       must send exactly one SYN and no RST, reach ESTABLISHED and carry
+       an order.
+   * - ``deadline_edges``
+     - Orders built on the cycle r in which the MAC accepts beat 5, for all
+       32 pacing phases and with the MAC ready in every cycle. The last
+       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field in
+       r-1 or with the commit in r gives DEADLINE, a commit in r counts and
+       one in r+1 does not, and a field after the deciding commit is
+       ignored. Each case must also be the one the model predicts.
+   * - ``rx_window_edges``
+     - A receive window of 4,000 bytes whose right edge lies past 2^32, and
+       an ISN that wraps SND.NXT. One byte on the last SEQ of the window is
+       out of order (duplicate ACK), one on the edge and empty segments on
+       the edge or at RCV.NXT - 1 are dropped as SEQ_WINDOW with one ACK,
+       a RST on the last SEQ draws a challenge ACK, and RSTs on the edge or
+       at RCV.NXT - 1 are dropped silently. Old data draws an ACK, and a
+       segment of ten old and ten new bytes delivers the ten new ones.
+       Data with ACK = SND.NXT + 1 is not delivered. The edges are checked
+       again after RCV.NXT wraps.
+   * - ``zero_window``
+     - WINDOW 0, then the peer fills the old window. With the window at
+       zero one byte at RCV.NXT, an empty segment at RCV.NXT + 1 and a FIN
+       at RCV.NXT are each dropped as SEQ_WINDOW with one ACK, an empty
+       segment at RCV.NXT is taken without an answer, and a RST at
+       RCV.NXT + 1 is dropped silently. WINDOW 2,000 then sends a window
+       update and data is taken.
+   * - ``paws_edges``
+     - TSval one below TS.Recent and 2^31 + 1 ahead of it fail PAWS with
+       one ACK. An equal TSval passes. A newer TSval on an out-of-order
+       segment leaves TS.Recent alone, so the next in-order segment with a
+       smaller but newer TSval passes and sets it. A segment without the
+       option and one 2^31 - 1 ahead pass. Every answer carries TSecr =
+       TS.Recent. An exact RST with an old TSval closes its session.
+   * - ``dupack_rules``
+     - With nothing outstanding, ACKs on SND.UNA are not duplicates. With
+       two orders held, ACKs on SND.UNA that change the window or carry
+       data are not either. Of five true duplicates only the third starts
+       a retransmission, and TX_KIND shows one fast retransmission and no
+       RTO retransmission.
+   * - ``msg_len_ready``
+     - 62 pages held, then starts raised in the cycle in which a
+       ``MSG_LEN01`` write answers. Rewriting the same lengths changes no
+       ``order_ready`` bit and the start is SENT. Growing type 0 to four
+       pages, and changing type 1 within one page, each clear the bit of
+       the changed type in that cycle, leave the other bits alone and
+       refuse the start. Type 1 is then SENT and the session holds 64
+       pages.
+   * - ``exception_records``
+     - Four sessions closed by the peer's FIN, an exact RST, CLOSE through
+       TIME-WAIT and ABORT. Each session's STATE_CHANGE records must list
+       its transitions in order with data 0, the PEER_RST record must
+       carry SEG.SEQ, seven refused commands must give CMD_REFUSED records
+       with opcode, code and the staged ISN or receive window, and packets
+       of 5 and 10 beats for an 8-beat message must give ORDER_LENGTH
+       records carrying 5 and 10.
+   * - ``chack_shared``
+     - CHACK 5. Three in-window RSTs, three SYNs and three ACKs below
+       SND.UNA - MAX.SND.WND in one block of 1,000 TSval ticks draw exactly
+       five challenge ACKs, and every segment is counted by its reason.
+   * - ``peer_options``
+     - A peer window scale of 15 (taken as 14), a peer without window
+       scaling or timestamps, a SYN-ACK without MSS (536 is assumed) and a
+       session that does not ask for scaling. ``RB_PEER`` and
+       ``RB_SND_WND`` must match the model after the handshake and after
+       window updates of 3, 1 and 40,000.
+   * - ``b2b_hostile``
+     - Eight sessions, each taking two or three segments with no gap, so
+       the second is decided before the first is written back: data then
+       a RST at the RCV.NXT it leaves (closes), data then a RST at the
+       RCV.NXT from before it (challenge), an exact RST then data (dropped
+       as STATE), a SYN, a stale TSval or an ACK beyond SND.NXT then data
+       (the data is taken), two segments then a RST at their end, and an
+       in-window RST then data. States, drop counters and good bytes must
+       match the model.
+   * - ``option_parsing``
+     - SYN-ACKs with MSS given twice and TS given twice (the last counts),
+       a window scale of length 4 (skipped) and options after EOL
+       (ignored). ``RB_PEER``, TS.Recent and the settled header layout must
+       follow those rules. Data segments with two TS options are judged on
+       the second, and a stale TS option after EOL does not fail PAWS.
+   * - ``syn_sent_edges``
+     - In SYN-SENT, SYN-ACKs with ACK = ISS and ACK = SND.NXT + 1 must each
+       draw one <SEQ=SEG.ACK><CTL=RST> with a plain 54-byte header, a RST
+       with a bad ACK, a RST without ACK and an ACK without SYN must be
+       dropped silently, and the session must stay in SYN-SENT and then
+       open normally when the peer answers the SYN sent again. On a second
+       session in SYN-RECEIVED an ACK at ISS must draw the same kind of
+       RST.
+   * - ``syn_received_edges``
+     - After a crossed SYN with timestamps, data outside the window, an ACK
+       beyond SND.NXT, a stale TSval and the peer's SYN sent again must
+       each draw exactly one SYN-ACK (SEQ = ISS, ACK = RCV.NXT) and leave
+       the session in SYN-RECEIVED. The ACK of our SYN then establishes
+       it, and it carries an order and data.
+   * - ``axil_protocol``
+     - The AXI4-Lite pins driven cycle by cycle. AW before W and W before
+       AW are taken in one cycle, a write answers in the next cycle and a
+       parameter write two or more cycles later, a local register reads
+       in one cycle and a counter in two, and ``bvalid``, ``rvalid`` and
+       their data hold while ``bready`` or ``rready`` is low. A second
+       write waits for the first response and a second read for the first
+       data. A read taken with a write of the same register returns the
+       old value, and a read in the next cycle the new one. Byte strobes,
+       a COMMAND write without byte 0, the stored fields of every global
+       register, SLVERR next to the ends of every block, and ignored
+       writes to read-only counters.
+   * - ``axil_unaligned``
+     - Reads and writes at byte offsets 1 to 3 of registers in every block
+       must answer SLVERR and change no register.
+   * - ``reset_state``
+     - Reset while pages are held, timers are armed, an ACK is owed, a
+       record waits for the host and an order frame is on the wire.
+       Afterwards every global and readback register reads its reset
+       value, every counter reads zero, every ``order_ready`` bit is low,
+       and no frame, record, result or strategy beat comes out during
+       three RTO intervals with the fast timers written again. A segment
+       for the old 4-tuple is dropped as NO_SESSION, OPEN is refused with
+       NO_KEY, and the session then opens and carries traffic.
+   * - ``command_matrix``
+     - Eight sessions held in CLOSED without and with a key, SYN-SENT,
+       ESTABLISHED, CLOSE-WAIT, FIN-WAIT-2, LAST-ACK and TIME-WAIT. Every
+       command that the state refuses, READBACK and four unknown opcodes
+       are issued on each (67 refusals). Codes and ``CMD_STATUS`` follow
+       the model, every session keeps its state, and the CMD_REFUSED
+       records come in order with session, opcode, code and the staged ISN
+       or receive window.
+   * - ``send_window_edge``
+     - A peer window of 1,000 bytes with SND.NXT and the send limit on
+       either side of 2^32. A 1,000-byte type is ready and SENT when it
+       ends exactly on the limit and a 1,001-byte type is REFUSED. With 4
+       bytes left and with the limit moved behind SND.NXT by a shrinking
+       window every bit is low and a start is REFUSED. No data frame may
+       end past the highest right edge the peer offered.
+   * - ``param_burst``
+     - With the MAC ready in every cycle and 80 orders back to back on
+       session 0, session 1 is configured twice and its MSS rewritten four
+       times. The parameter registers read the last values, session 1
+       opens with them, and every order is SENT.
+   * - ``close_outstanding``
+     - CLOSE written while an order frame is on the wire, with three
+       segments unacknowledged and the second lost. The order is SENT,
+       a later start is REFUSED, the FIN carries the SEQ after the last
+       order, the RTO resends the lost segment and then the FIN, the peer
+       holds exactly the committed bytes, and after TIME-WAIT every page
+       is free.
+   * - ``order_length_keep``
+     - Payload packets with the right beat count and a last ``tkeep``
+       shorter, longer or other than the message length gives (lengths
+       61, 64, 1 and 8) end LENGTH with one ORDER_LENGTH record carrying
+       the beat count, and the matching ``tkeep`` gives SENT.
+   * - ``result_timing``
+     - The cycle of each result strobe. REFUSED with commit, abort and a
+       late field in the start cycle raises no LATE_STROBE record, and with
+       them a cycle later one each. An abort answers in the next cycle, a
+       short packet one cycle after its ``tlast`` and a long one one cycle
+       after beat B-1. A 200-byte message aborted or ended LENGTH before
+       its delayed launch puts no frame on the wire. SENT and DEADLINE
+       answer two cycles after the MAC takes beat 5, at seven pacing
+       phases.
+   * - ``exc_stream_order``
+     - Second commits (LATE_STROBE) and refused OPENs (CMD_REFUSED) on two
+       sessions, one record per step. With the host taking records in 15 %
+       of cycles all 90 arrive in the order raised and nothing is dropped.
+       With the stream held off, of 160 records the earliest 138 or more
+       are delivered in order after release, and the rest are the newest
+       and counted in ``EXC_DROPPED``.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -571,7 +777,9 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        class, seen on ``fs_end_*``) was cut on the wire is offered with
        ``fs_cuttable`` low. A withdrawal (cut, not sent) does not count as
        a cut, and the cut is forgotten with its request (the session
-       closes, or a buffer read finds nothing to resend).
+       closes or opens again, or a buffer read finds nothing to resend).
+       A RST granted while CLOSED that ends after the session opened
+       again counts as no cut.
      - The frame engine cuts or withdraws only a frame that was granted
        cuttable.
      - abc pdr, unbounded
@@ -816,8 +1024,9 @@ The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
 and ``mtoe_tx_frame.v`` has the most lines missed (7 of 220). The 2
 missed cover points are listed by name
 in the known issues, and ``make coverage`` passes only because they stand
-there. They are flows that no passing test drives: a late field still
-folding at the checksum request, and the MAC ready in every cycle.
+there. They are a late field still folding at the checksum request, and
+the MAC ready in every cycle. ``deadline_edges`` drives both flows, and
+the figures above were measured before it was added.
 
 Run time
 ~~~~~~~~
@@ -931,8 +1140,7 @@ Measured targets
      - 200,000 frames
      - ``make -C dv/tb fuzz-long``
      - Seeds 1 and 2 on four sessions, with back-to-back batches.
-     - stops at frame 30,161 (seed 1) and 66,102 (seed 2), see the known
-       issues
+     - both seeds pass, and seed 3 passed one run
 
 The engine's own loss-recovery budget is 2 cycles from the session
 engine's decision, which the bound checkers measure. The port-level figure
@@ -1053,14 +1261,18 @@ status. One test runs with ``run_tests.py --only NAME --seed N`` (add
 ``--frames K`` or ``--timeout 0`` for long runs, and ``--tb`` to use a
 testbench already built). ``make unit-NAME`` builds and runs one unit
 testbench, and ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz.
+To trace a divergence late in a long fuzz run, ``mtoe_tb --test fuzz
+--verbose-from N`` (with ``MTOE_FUZZ_SCRIPT`` set to
+``dv/scripts/fuzz_frames.py``) prints the model's verdict on every
+received frame and every transmitted frame from fuzz frame N on.
 ``BUILD`` sets the build folder. Logs and captures go to
 ``$(BUILD)/verif/run`` and unit logs to ``$(BUILD)/unit/NAME``.
 
 Status
 ------
 
-Every test in the list passes except ``abort_syn_received``, which is
-marked ``fail`` and stands in the known issues.
+Every test in the list passes except ``axil_unaligned``, which is marked
+``fail`` and stands in the known issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every

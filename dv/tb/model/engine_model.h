@@ -169,6 +169,8 @@ struct SessionModel {
 
   uint16_t ip_id = 0;
   std::deque<Segment> segments;
+  // Segments held when the session last went to CLOSED
+  std::deque<Segment> segments_at_close;
   Bytes delivered;
   // Every committed byte since OPEN, the first at SEQ ISN + 1
   Bytes committed;
@@ -194,6 +196,8 @@ struct OrderRecord {
   uint64_t start_cycle = 0;
   int payload_beats = 0;
   int tlast_beat = -1;
+  // The last beat's tkeep disagrees with the length
+  bool keep_error = false;
   uint64_t last_beat_cycle = 0;
   int64_t commit_cycle = -1;
   int64_t abort_cycle = -1;
