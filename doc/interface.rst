@@ -938,7 +938,9 @@ one-cycle ``est_*`` pulse carrying the settled options, and
 ``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
 pulse with the agreed options. ``mtoe_conn_mgr`` then rebuilds the SYN
 slot with them and sets the session's ``synack_ready`` bit, which OPEN
-and BUILD clear. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
+and BUILD clear. A rebuild or control-slot build that the last connection
+still has pending when OPEN's own build is granted is dropped, so the new
+SYN always carries the options the host configured. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
 and ``mtoe_tx_arb`` sends it only while the session is in SYN-RECEIVED
 and its ``synack_ready`` bit is set.
 

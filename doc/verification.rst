@@ -486,6 +486,17 @@ testbench or test, or a failed build) is an error whatever it expects.
        The session is then opened again with new ISNs. The new connection
        must send exactly one SYN and no RST, reach ESTABLISHED and carry
        an order.
+   * - ``abort_syn_received_shapes``
+     - ABORT in SYN-RECEIVED with and without a VLAN tag, after a crossed
+       SYN that offers timestamps, window scale, both or neither. Each
+       must send one RST with flags RST only, SEQ = ISS + 1, no MSS or
+       window scale, the timestamp option only when agreed, and a header
+       of 54, 58, 66 or 70 bytes with both checksums good.
+   * - ``abort_syn_received_cut``
+     - The RST of an ABORT in SYN-RECEIVED is met by an order of another
+       session started 0 to 39 cycles after the ABORT write, with and
+       without a VLAN tag. A RST that the order cuts must be sent again,
+       exactly once in all, and the order must match the model.
    * - ``deadline_edges``
      - Orders built on the cycle r in which the MAC accepts beat 5, for all
        32 pacing phases and with the MAC ready in every cycle. The last

@@ -409,6 +409,7 @@ module mtoe_conn_mgr #(
   wire [SESSIONS-1:0] built_bit = one << bld_session_reg;
   wire [SESSIONS-1:0] synrcv_bit = one << synrcv_session;
   wire [SESSIONS-1:0] syn_pick_bit = one << syn_pick;
+  wire open_build = cmd_build_grant && (op_reg == `MTOE_CMD_OPEN);
   wire close_taken = (state_reg == S_CHECK) && (op_reg == `MTOE_CMD_CLOSE)
       && (check_refuse == `MTOE_REFUSE_NONE);
   wire close_refused = event_end && (op_reg == `MTOE_CMD_CLOSE)
@@ -442,13 +443,14 @@ module mtoe_conn_mgr #(
       closing_reg <= (closing_reg & ~closed & ~(close_refused ? cmd_bit : {SESSIONS{1'b0}}))
           | (close_taken ? cmd_bit : {SESSIONS{1'b0}});
 
-      // OPEN is broadcast after any earlier build has finished, so
-      // clearing here also cancels a build that the last connection
-      // still had pending.
+      // A build the last connection still had pending is cancelled when
+      // OPEN's own build is granted. Clearing it only at open_valid would
+      // be too late, because the port frees in that cycle and the old
+      // build could be granted then.
       tmpl_ready_reg <= (tmpl_ready_reg | (est_build_done ? built_bit : {SESSIONS{1'b0}}))
           & ~(open_valid_reg ? cmd_bit : {SESSIONS{1'b0}});
       est_pend_reg <= (est_pend_reg & ~(est_build_grant ? pick_bit : {SESSIONS{1'b0}})
-          & ~(open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
+          & ~(open_build || open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
           | (est_valid ? est_bit : {SESSIONS{1'b0}});
       if (est_valid) begin
         est_ts_reg[est_session] <= est_ts_ok;
@@ -457,7 +459,7 @@ module mtoe_conn_mgr #(
 
       // SYN-ACK rebuilds, with the options agreed with the peer's SYN
       syn_pend_reg <= (syn_pend_reg & ~(syn_build_grant ? syn_pick_bit : {SESSIONS{1'b0}})
-          & ~(open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
+          & ~(open_build || open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
           | (synrcv_valid ? synrcv_bit : {SESSIONS{1'b0}});
       // OPEN and BUILD clear it as their SYN-slot build starts, so a RST of
       // the old connection never reads the slot while it is rewritten

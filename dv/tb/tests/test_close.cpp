@@ -134,15 +134,18 @@ static void close_paths(Bench& bench) {
 }
 
 // Session s configured and opened with a peer that does not answer the SYN
-static uint32_t open_unanswered(Bench& bench, int s) {
-  bench.configure_session(s, bench.default_setup(s));
+static uint32_t open_unanswered(Bench& bench, int s, uint32_t isn_step = 0) {
+  SessionSetup setup = bench.default_setup(s);
+  setup.engine.isn += isn_step;
+  setup.peer.isn += isn_step;
+  bench.configure_session(s, setup);
   bench.peer.session(s).answer_syn = false;
   bool syn_seen = false;
   uint32_t syn_seq = 0;
   bench.peer.on_engine_frame = [&](int session, const Frame& f, uint64_t) {
     if (session == s && (f.flags & kSyn) && !syn_seen) syn_seen = true, syn_seq = f.seq;
   };
-  bench.command(s, reg::kCmdInsert);
+  if (!bench.model.sessions[s].inserted) bench.command(s, reg::kCmdInsert);
   bench.command(s, reg::kCmdOpen);
   bench.run_until([&] { return syn_seen; }, 5000, "SYN");
   bench.peer.on_engine_frame = nullptr;
@@ -153,8 +156,9 @@ static uint32_t open_unanswered(Bench& bench, int s) {
 
 // The peer's own SYN crosses ours, the engine answers with a SYN-ACK from SYN-RECEIVED. With
 // options the SYN also offers timestamps and window scale, so both are agreed.
-static void to_syn_received(Bench& bench, int s, bool options = false) {
-  uint32_t iss = open_unanswered(bench, s);
+static void to_syn_received(Bench& bench, int s, bool options = false, bool ts = true, bool ws = true,
+                            uint32_t isn_step = 0) {
+  uint32_t iss = open_unanswered(bench, s, isn_step);
   Peer::Session& p = bench.peer.session(s);
   p.irs = iss;
   p.rcv_nxt = iss + 1;
@@ -167,9 +171,9 @@ static void to_syn_received(Bench& bench, int s, bool options = false) {
   syn.options.has_mss = true;
   syn.options.mss = p.cfg.mss;
   if (options) {
-    syn.options.has_ts = true;
+    syn.options.has_ts = ts;
     syn.options.tsval = bench.peer.tsval();
-    syn.options.has_wscale = true;
+    syn.options.has_wscale = ws;
     syn.options.wscale = p.cfg.wscale;
   }
   p.snd_nxt = p.iss + 1;
@@ -297,6 +301,81 @@ static void abort_syn_received_reopen(Bench& bench) {
   bench.finish();
 }
 
+// ABORT in SYN-RECEIVED with and without a VLAN tag, timestamps and window scale. The RST
+// leaves the SYN slot without the SYN's options, so its lengths and both checksums differ from
+// those the slot was built with.
+static void abort_syn_received_shapes(Bench& bench) {
+  struct Shape {
+    bool vlan, ts, ws;
+  };
+  const Shape shapes[] = {{false, true, true}, {true, true, true},  {true, false, false},
+                          {true, true, false}, {false, false, true}, {true, false, true}};
+  for (const Shape& shape : shapes) {
+    bench.reset(8);
+    bench.configure_global(shape.vlan, 100);
+    close_warnings(bench);
+    int s = 3;
+    to_syn_received(bench, s, true, shape.ts, shape.ws);
+    const model::SessionModel& m = bench.model.sessions[s];
+    uint32_t snd_nxt = m.iss + 1;
+    size_t mark = bench.tx_log.size();
+    bench.command(s, reg::kCmdAbort);
+    bench.run_until([&] { return bench.expected_rst[s].empty(); }, 5000, "RST after ABORT in SYN-RECEIVED");
+    bench.settle(200);
+    expect_state(bench, s, kClosed, "ABORT in SYN-RECEIVED");
+    std::vector<size_t> rsts = frames_of(bench, s, mark, [](const Frame& f) { return (f.flags & kRst) != 0; });
+    if (rsts.size() != 1) {
+      bench.fail("vlan %d ts %d ws %d: %zu RSTs after the ABORT", shape.vlan, shape.ts, shape.ws, rsts.size());
+      continue;
+    }
+    const Frame& f = bench.tx_log[rsts[0]];
+    size_t header = (shape.vlan ? 58u : 54u) + (m.ts_on ? 12u : 0u);
+    if (f.flags != kRst || f.seq != snd_nxt || f.header_bytes != header || !f.payload.empty() ||
+        f.options.has_mss || f.options.has_wscale || f.options.has_ts != m.ts_on)
+      bench.fail("vlan %d ts %d ws %d: RST %s SEQ %u (SND.NXT %u), header %zu bytes (expected %zu)", shape.vlan,
+                 shape.ts, shape.ws, flags_text(f.flags).c_str(), f.seq, snd_nxt, f.header_bytes, header);
+  }
+  bench.finish();
+}
+
+// The RST of an ABORT in SYN-RECEIVED, read from the SYN slot, is cut by an order of another
+// session started 0 to 39 cycles after the ABORT, and sent again whole afterwards.
+static void abort_syn_received_cut(Bench& bench) {
+  for (int vlan = 0; vlan < 2; vlan++) {
+    bring_up(bench, {0}, nullptr, vlan != 0);
+    close_warnings(bench);
+    const int s = 3;
+    int cut_rounds = 0;
+    for (int delay = 0; delay < 40; delay++) {
+      to_syn_received(bench, s, delay & 1, true, true, 0x00100000u * (uint32_t)delay);
+      uint32_t snd_nxt = bench.model.sessions[s].iss + 1;
+      size_t mark = bench.tx_log.size();
+      bench.host.write(reg::kSession, (uint32_t)s);
+      Host::Access access{true, reg::kCommand, (uint32_t)reg::kCmdAbort};
+      bench.expected_rst[s].push_back(snd_nxt);
+      bench.host.issue(&access);
+      bench.run_until([&] { return access.done; }, 200, "ABORT write");
+      bool rst = false;
+      uint32_t rst_seq = 0;
+      bench.model.abort(s, &rst, &rst_seq);
+      if (!rst || rst_seq != snd_nxt) bench.fail("delay %d: model owes no RST at SND.NXT %u", delay, snd_nxt);
+      bench.run(delay);
+      uint64_t cuts = bench.mac_tx.aborted_frames;
+      run_order(bench, make_order(bench, 0, 1, 3), 0);
+      if (bench.mac_tx.aborted_frames != cuts) cut_rounds++;
+      bench.run_until([&] { return bench.expected_rst[s].empty(); }, 5000, "RST after the order");
+      bench.settle(200);
+      expect_state(bench, s, kClosed, "ABORT in SYN-RECEIVED");
+      std::vector<size_t> rsts = frames_of(bench, s, mark, [](const Frame& f) { return (f.flags & kRst) != 0; });
+      if (rsts.size() != 1) bench.fail("vlan %d delay %d: %zu RSTs after the ABORT", vlan, delay, rsts.size());
+      bench.check_session(0, "order beside the RST");
+    }
+    printf("vlan %d: %d of 40 orders cut a frame\n", vlan, cut_rounds);
+    if (cut_rounds == 0) bench.fail("vlan %d: no order cut the RST", vlan);
+  }
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -304,6 +383,8 @@ struct Register {
     register_test("reset_paths", reset_paths);
     register_test("abort_syn_received", abort_syn_received);
     register_test("abort_syn_received_reopen", abort_syn_received_reopen);
+    register_test("abort_syn_received_shapes", abort_syn_received_shapes);
+    register_test("abort_syn_received_cut", abort_syn_received_cut);
   }
 } registration;
 }  // namespace

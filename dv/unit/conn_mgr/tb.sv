@@ -507,6 +507,45 @@ module tb;
     check(!synack_ready[6], "BUILD clears synack_ready");
     trace.delete();
 
+    // ABORT in SYN-RECEIVED before the SYN-ACK rebuild could start, then
+    // OPEN at once. The old connection's rebuild must not follow the new
+    // SYN-slot build, or the new SYN carries the old peer's options.
+    frame_busy[6] = 1'b1;
+    set_state(6, `MTOE_ST_SYN_RECEIVED);
+    synrcv_valid   = 1'b1;
+    synrcv_session = 6;
+    synrcv_ts_ok   = 1'b0;
+    synrcv_ws_ok   = 1'b0;
+    step();
+    synrcv_valid = 1'b0;
+    step(5);
+    set_state(6, `MTOE_ST_CLOSED);
+    fork
+      command(`MTOE_CMD_OPEN, 6, 32'h800, `MTOE_REFUSE_NONE, "OPEN after an early ABORT");
+      begin
+        step(20);
+        frame_busy[6] = 1'b0;
+      end
+    join
+    step(100);
+    begin
+      int syn_builds;
+      int after_open;
+      syn_builds = 0;
+      after_open = 0;
+      foreach (trace[i]) begin
+        if (trace[i].what == "open") after_open = 1;
+        if (trace[i].what == "build syn") begin
+          syn_builds++;
+          check(after_open == 0, "old SYN-ACK rebuild after the new OPEN");
+          check(trace[i].data == 32'd3, "OPEN build without the host's options");
+        end
+      end
+      check(syn_builds == 1, $sformatf("%0d SYN-slot builds for one OPEN", syn_builds));
+    end
+    check(!synack_ready[6], "synack_ready after OPEN with an old rebuild pending");
+    trace.delete();
+
     // Handshakes of many sessions settling back to back are all built, one
     // at a time, while a BUILD command shares the port
     for (int s = 10; s < 20; s++) begin
