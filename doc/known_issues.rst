@@ -166,6 +166,12 @@ Weaknesses
   SYN-ACK rebuild when OPEN follows at once. The drop is covered by
   ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
   that long.
+* BUILD does not cancel a SYN-ACK rebuild still pending from an ABORT in
+  SYN-RECEIVED that landed before it. That rebuild runs after BUILD's own
+  build, sets ``synack_ready`` and lets the owed RST out with the
+  addresses and ports that BUILD wrote, which belong to another peer if
+  BUILD changed them. OPEN rebuilds the slot again, so the next SYN is not
+  affected. No test covers it.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

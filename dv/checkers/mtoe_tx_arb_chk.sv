@@ -11,6 +11,7 @@ module mtoe_tx_arb_chk #(
     input logic ord_req,
     input logic ctl_valid,
     input logic [`MTOE_CTL_W-1:0] ctl_kind,
+    input logic [SESSION_W-1:0] ctl_session,
     input logic rtx_valid,
     input logic [`MTOE_RTX_W-1:0] rtx_kind,
 
@@ -101,6 +102,27 @@ module mtoe_tx_arb_chk #(
                    (fs_slot == `MTOE_SLOT_CTRL) ? tmpl_ready[fs_session] :
                    (fs_slot == `MTOE_SLOT_SYN && (synack_ready[fs_session] ||
                     tcp_state[fs_session*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_SENT)));
+
+  // A RST granted once the session has left CLOSED was requested since it
+  // left, because the one the old connection still owed is dropped
+  logic [SESSIONS-1:0] rst_this_open;
+  logic [SESSIONS-1:0] was_closed;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rst_this_open <= '0;
+      was_closed    <= '1;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (ctl_valid && ctl_kind == `MTOE_CTL_RST && ctl_session == s) rst_this_open[s] <= 1'b1;
+        else if (!closed[s] && was_closed[s]) rst_this_open[s] <= 1'b0;
+      end
+      was_closed <= closed;
+    end
+  end
+
+  a_rst_of_this_open :
+  assert property (fs_valid && fs_ready && fs_kind == `MTOE_STX_RST && !closed[fs_session] |->
+                   !was_closed[fs_session] && rst_this_open[fs_session]);
 
   // A request whose frame was cut on the wire is not cut on its next attempt.
   // A close drops the request with its cut, except for the owed RST, and so
@@ -242,6 +264,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .ord_req       (ord_req),
     .ctl_valid     (ctl_valid),
     .ctl_kind      (ctl_kind),
+    .ctl_session   (ctl_session),
     .rtx_valid     (rtx_valid),
     .rtx_kind      (rtx_kind),
     .rr_req_valid  (rr_req_valid),
