@@ -10,7 +10,10 @@ DR-22 to DR-29 come from the same kind of review of the change that moved
 per-session tables into regfiles and spare RAM words, made readiness per
 message type and pipelined the payload sum. It worked from the changed
 documents alone, so where the RTL turned out not to have a fault the row
-says so and keeps the test that would catch it.
+says so and keeps the test that would catch it. Rows DR-30 to DR-37 come
+from a reading of the RTL of the RTO limit guard and of the RST that an
+ABORT in SYN-RECEIVED sends from the SYN slot. Rows of severity none
+were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
 they name a unit testbench under ``dv/unit``. Model runs are the names
@@ -323,3 +326,62 @@ fail, and does.
      - low
      - Texts corrected.
      - Reading check
+   * - DR-30
+     - An ABORT in SYN-RECEIVED lands before the SYN-ACK rebuild has
+       started, and an OPEN follows at once. The old rebuild is granted
+       in the cycle of the OPEN, rewrites the new SYN slot with the old
+       peer's options and sets ``synack_ready`` in SYN-SENT.
+     - medium
+     - Pending SYN-ACK rebuilds and control-slot builds of the session
+       are dropped when the OPEN's own build is granted.
+     - ``dv/unit/conn_mgr`` (failed before the fix)
+   * - DR-31
+     - The same early ABORT followed by a BUILD instead of an OPEN. The
+       rebuild runs after the BUILD, and the owed RST leaves with the
+       addresses the BUILD wrote.
+     - low
+     - None, listed in the known issues.
+     - None
+   * - DR-32
+     - A RST from the SYN slot of a VLAN-tagged session had no test, so a
+       wrong address mask for the tagged beats survived every test.
+     - low
+     - No RTL fault. Tests added.
+     - ``abort_syn_received_shapes``, ``abort_syn_received_cut``
+   * - DR-33
+     - Nothing asserted that a RST requested before a session is opened
+       again is never granted after it.
+     - low
+     - No RTL fault. Assertion ``a_rst_of_this_open`` added to the
+       arbiter checker.
+     - ``dv/unit/tx_ctrl`` (fires with the drop removed)
+   * - DR-34
+     - A RST from the SYN slot cut by an order and sent again could reuse
+       a stale address sum.
+     - none
+     - Not a fault, because the sum restarts at each launch.
+     - ``abort_syn_received_cut``
+   * - DR-35
+     - A RST owed across a reopen in the same cycle as a new RST request
+       of the session.
+     - none
+     - Not a fault. Requests and the published state move in the same
+       cycle and events are at least two cycles apart, so an old RST
+       cannot be requested in the opening cycle.
+     - ``dv/unit/tx_ctrl``
+   * - DR-36
+     - ``una_moved`` left over across a close and reopen, or after a SYN
+       retransmission.
+     - none
+     - Not a fault. OPEN resets the backoff, so the first expiry carries
+       ``tev_first``, and every RTO event clears the bit.
+     - ``dv/unit/rx_tcp``
+   * - DR-37
+     - ``tev_first`` after a restart that resets the backoff, RETRY of 1
+       or 2, and a keepalive expiry beside an RTO expiry of the same
+       session.
+     - none
+     - Behaves as documented. A limit expiry made ordinary by an ACK
+       backs off from zero, so with RETRY of 2 the next expiry can
+       already be the limit.
+     - ``dv/unit/timers``, ``dv/unit/rx_tcp``, ``rto_limit_ack``
