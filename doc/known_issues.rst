@@ -11,12 +11,14 @@ Failing tests
 
 Every unit testbench and every top-level test passes.
 
-The reset check of ``make gate`` has not been rerun on a netlist since
-``m_strat_tlast`` and ``m_strat_tuser`` were qualified by the beat FIFO's
-handshake. The same check on the RTL in Icarus (``make reset-x``, run by
-CI) passes, and failed before the change. ``e2e_basic`` on the netlist in
-the Verilator harness has not run, because the harness build on the
-full-size netlist did not finish.
+``e2e_basic`` has not run on the netlist, so ``make gate`` does not
+finish. Verilator 5.052 builds every unit of the full-size netlist as a
+hierarchical block in about 23 min with JOBS=2, but the top-level run of
+that build still reads the whole netlist and stalls in the same module
+inlining loop as the flat build (and in scope building with
+``-fno-inline``). The next step is a top-level run that sees only the
+units' ports, or a Verilator whose inliner copes with 35,000 instances of one cell
+type. The reset check on the netlist passes.
 
 Targets not yet met or not measured
 -----------------------------------
@@ -154,6 +156,12 @@ Weaknesses
   SYN-ACK rebuild when OPEN follows at once. The drop is covered by
   ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
   that long.
+* BUILD does not cancel a SYN-ACK rebuild still pending from an ABORT in
+  SYN-RECEIVED that landed before it. That rebuild runs after BUILD's own
+  build, sets ``synack_ready`` and lets the owed RST out with the
+  addresses and ports that BUILD wrote, which belong to another peer if
+  BUILD changed them. OPEN rebuilds the slot again, so the next SYN is not
+  affected. No test covers it.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed
