@@ -1028,8 +1028,8 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 82 rows of the list (13 unit
-testbenches and 69 top-level runs, every one expected to pass), with the
+Measured by ``make coverage`` over the 84 rows of the list (13 unit
+testbenches and 71 top-level runs, every one expected to pass), with the
 three whole-file exclusions of ``dv/coverage/exclusions.txt`` and no
 others. Only a passing run adds data.
 
