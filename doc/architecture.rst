@@ -880,11 +880,11 @@ differ a little from a flat synthesis of the same RTL.
      - Area (um2)
      - Worst setup slack at WC (levels)
    * - ``mtoe_conn_mgr``
-     - 3,124
+     - 3,531
      - 372
      - 0
-     - 388
-     - +1,827 ps (14)
+     - 427
+     - +636 ps (42)
    * - ``mtoe_exc``
      - 5,151
      - 645
@@ -892,88 +892,88 @@ differ a little from a flat synthesis of the same RTL.
      - 919
      - +1,988 ps (9)
    * - ``mtoe_regs``
-     - 6,404
+     - 6,393
      - 1,035
      - 0
-     - 868
-     - +1,614 ps (19)
+     - 866
+     - +1,632 ps (17)
    * - ``mtoe_rtx_buf``
-     - 34,643
+     - 34,937
      - 2,405
      - 35
      - 98,500
-     - +863 ps (35)
+     - +882 ps (39)
    * - ``mtoe_rx_deliver``
-     - 22,315
+     - 22,179
      - 3,165
      - 0
-     - 2,890
-     - +1,685 ps (14)
+     - 2,870
+     - +1,899 ps (11)
    * - ``mtoe_rx_lookup``
-     - 23,717
+     - 22,414
      - 3,236
      - 0
-     - 3,460
-     - +1,325 ps (22)
+     - 3,366
+     - +1,466 ps (31)
    * - ``mtoe_rx_parse``
-     - 8,979
+     - 9,140
      - 1,009
      - 0
-     - 1,150
-     - +1,239 ps (25)
+     - 1,160
+     - +1,320 ps (25)
    * - ``mtoe_rx_tcp``
-     - 35,312
-     - 7,561
+     - 35,617
+     - 7,632
      - 4
-     - 8,490
-     - +1,450 ps (29)
+     - 8,540
+     - +1,583 ps (29)
    * - ``mtoe_stats``
-     - 3,633
+     - 3,536
      - 501
      - 1
-     - 772
-     - +1,634 ps (21)
+     - 768
+     - +1,566 ps (20)
    * - ``mtoe_timers``
-     - 18,103
-     - 1,861
+     - 20,159
+     - 2,118
      - 8
-     - 2,900
-     - +1,333 ps (24)
+     - 3,140
+     - +1,295 ps (24)
    * - ``mtoe_tx_arb``
-     - 8,596
-     - 670
+     - 8,817
+     - 671
      - 1
-     - 1,090
-     - +1,014 ps (32)
+     - 1,110
+     - +1,016 ps (33)
    * - ``mtoe_tx_frame``
-     - 29,555
-     - 2,389
+     - 30,915
+     - 2,414
      - 1
-     - 3,470
-     - +906 ps (34)
+     - 3,590
+     - +843 ps (34)
    * - ``mtoe_tx_spec``
-     - 49,555
+     - 51,834
      - 4,596
      - 1
-     - 6,330
-     - +829 ps (36)
+     - 6,520
+     - +905 ps (39)
    * - ``mtoe_tx_tmpl``
-     - 7,178
+     - 7,192
      - 1,213
      - 2
      - 7,690
-     - +808 ps (35)
+     - +903 ps (35)
    * - Total
-     - 256,266
-     - 30,658
+     - 261,816
+     - 31,012
      - 54
-     - 138,917
+     - 139,466
      -
 
 The slack is for the worst path that ends in the unit, and the levels
 count the cells on it. Most transmit units end their worst path at the
 ``s_start_type`` input, whose 600 ps input budget leaves the unit about
-2.4 ns for up to 36 levels. ``mtoe_tx_spec`` (49,555 cells) is over the
+2.4 ns for up to 42 levels. ``mtoe_tx_spec`` (51,834 cells) is over the
 40,000-cell limit, so ``make pnr`` runs it at the reduced size, and
 ``mtoe_rx_tcp`` is run there too.
 

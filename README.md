@@ -145,7 +145,7 @@ unless the row names another target.
 | Receive latency | at most 4 cycles | 3 cycles | `rx_latency` |
 | Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
-| Clock, before placement | 333 MHz on ASAP7 | +808 ps setup slack at WC, +1,521 ps at BC (256,266 cells, 30,658 flops, 54 macros) | `make synth` |
+| Clock, before placement | 333 MHz on ASAP7 | +637 ps setup slack at WC, +1,459 ps at BC (261,816 cells, 31,012 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr`, `mtoe_stats` and `mtoe_tx_arb` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
@@ -157,32 +157,29 @@ each unit's worst register or input path at the slow corner:
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
 |---|---|---|---|---|---|
-| `mtoe_conn_mgr` | 3,124 | 372 | 0 | 388 | +1,827 ps (14) |
+| `mtoe_conn_mgr` | 3,531 | 372 | 0 | 427 | +636 ps (42) |
 | `mtoe_exc` | 5,151 | 645 | 1 | 919 | +1,988 ps (9) |
-| `mtoe_regs` | 6,404 | 1,035 | 0 | 868 | +1,614 ps (19) |
-| `mtoe_rtx_buf` | 34,643 | 2,405 | 35 | 98,500 | +863 ps (35) |
-| `mtoe_rx_deliver` | 22,315 | 3,165 | 0 | 2,890 | +1,685 ps (14) |
-| `mtoe_rx_lookup` | 23,717 | 3,236 | 0 | 3,460 | +1,325 ps (22) |
-| `mtoe_rx_parse` | 8,979 | 1,009 | 0 | 1,150 | +1,239 ps (25) |
-| `mtoe_rx_tcp` | 35,312 | 7,561 | 4 | 8,490 | +1,450 ps (29) |
-| `mtoe_stats` | 3,633 | 501 | 1 | 772 | +1,634 ps (21) |
-| `mtoe_timers` | 18,103 | 1,861 | 8 | 2,900 | +1,333 ps (24) |
-| `mtoe_tx_arb` | 8,596 | 670 | 1 | 1,090 | +1,014 ps (32) |
-| `mtoe_tx_frame` | 29,555 | 2,389 | 1 | 3,470 | +906 ps (34) |
-| `mtoe_tx_spec` | 49,555 | 4,596 | 1 | 6,330 | +829 ps (36) |
-| `mtoe_tx_tmpl` | 7,178 | 1,213 | 2 | 7,690 | +808 ps (35) |
-| Total | 256,266 | 30,658 | 54 | 138,917 | |
+| `mtoe_regs` | 6,393 | 1,035 | 0 | 866 | +1,632 ps (17) |
+| `mtoe_rtx_buf` | 34,937 | 2,405 | 35 | 98,500 | +882 ps (39) |
+| `mtoe_rx_deliver` | 22,179 | 3,165 | 0 | 2,870 | +1,899 ps (11) |
+| `mtoe_rx_lookup` | 22,414 | 3,236 | 0 | 3,366 | +1,466 ps (31) |
+| `mtoe_rx_parse` | 9,140 | 1,009 | 0 | 1,160 | +1,320 ps (25) |
+| `mtoe_rx_tcp` | 35,617 | 7,632 | 4 | 8,540 | +1,583 ps (29) |
+| `mtoe_stats` | 3,536 | 501 | 1 | 768 | +1,566 ps (20) |
+| `mtoe_timers` | 20,159 | 2,118 | 8 | 3,140 | +1,295 ps (24) |
+| `mtoe_tx_arb` | 8,817 | 671 | 1 | 1,110 | +1,016 ps (33) |
+| `mtoe_tx_frame` | 30,915 | 2,414 | 1 | 3,590 | +843 ps (34) |
+| `mtoe_tx_spec` | 51,834 | 4,596 | 1 | 6,520 | +905 ps (39) |
+| `mtoe_tx_tmpl` | 7,192 | 1,213 | 2 | 7,690 | +903 ps (35) |
+| Total | 261,816 | 31,012 | 54 | 139,466 | |
 
-This synthesis ran before the keepalive limit and the last review fixes
-were merged, which change a few small blocks. At the reduced size (8
-sessions, 256 pages, `syn/synth.sh small`) the current RTL gives 144,194
-cells, 19,920 flops and 30 macros, with +960 ps setup slack at WC before
-placement. Before the area work the
-same target gave 340,601 cells, about 46,000
-flops and 45 macros. The largest units are the speculative controller
-(per-type readiness and beat staging), the session engine, the buffer
-(its 32 data macros) and the frame engine; the reasons are in
-`doc/known_issues.rst`.
+At the reduced size (8 sessions, 256 pages, `syn/synth.sh small`) the RTL
+before the last protocol fixes gave 144,194 cells, 19,920 flops and 30
+macros, with +960 ps setup slack at WC before placement. Before the area
+work the full-size synthesis gave 340,601 cells, about 46,000 flops and 45
+macros. The largest units are the speculative controller (per-type
+readiness and beat staging), the session engine, the buffer (its 32 data
+macros) and the frame engine; the reasons are in `doc/known_issues.rst`.
 
 Layout by unit (`make pnr UNIT=name`), at full size:
 
