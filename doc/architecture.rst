@@ -974,11 +974,14 @@ The slack is for the worst path that ends in the unit, and the levels
 count the cells on it. Most transmit units end their worst path at the
 ``s_start_type`` input, whose 600 ps input budget leaves the unit about
 2.4 ns for up to 42 levels. ``mtoe_tx_spec`` (51,834 cells) is over the
-40,000-cell limit, so ``make pnr`` runs it at the reduced size, and
-``mtoe_rx_tcp`` is run there too.
+40,000-cell limit, so ``make pnr`` runs it at the reduced size. The
+detailed router on this machine needs about an hour for a unit of 6,000
+cells and was still in its first pass on the full-size ``mtoe_rx_lookup``
+(22,000 cells) after 90 minutes, so every unit over about 10,000 cells is
+laid out at the reduced size too.
 
 ``make pnr`` takes the units listed in ``PNR_UNITS`` through placement,
-clock tree, routing and the flow's repairs with ``NUM_CORES=3``, then reads
+clock tree, routing and the flow's repairs with ``NUM_CORES=4``, then reads
 the routed design back with its extracted parasitics and reports the worst
 and total negative setup and hold slack at the WC and BC corners, the
 router's DRC count and any unrouted net. A unit passes with every net

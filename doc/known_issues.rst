@@ -11,14 +11,15 @@ Failing tests
 
 Every unit testbench and every top-level test passes.
 
-``e2e_basic`` has not run on the netlist, so ``make gate`` does not
-finish. Verilator 5.052 builds every unit of the full-size netlist as a
+``e2e_basic`` has not run on the netlist after two attempts, so ``make
+gate`` does not finish. A flat Verilator build never finished, and
+Verilator 5.052 builds every unit of the full-size netlist as a
 hierarchical block in about 23 min with JOBS=2, but the top-level run of
 that build still reads the whole netlist and stalls in the same module
 inlining loop as the flat build (and in scope building with
 ``-fno-inline``). The next step is a top-level run that sees only the
-units' ports, or a Verilator whose inliner copes with 35,000 instances of one cell
-type. The reset check on the netlist passes.
+units' ports, or a Verilator whose inliner copes with 35,000 instances
+of one cell type. The reset check on the netlist passes.
 
 Targets not yet met or not measured
 -----------------------------------
@@ -35,24 +36,29 @@ Targets not yet met or not measured
   predictions stay in flops, because two writes and a read with a bypass
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
-* Layout has been run unit by unit (``make pnr``). ``mtoe_rx_parse``,
-  ``mtoe_conn_mgr``, ``mtoe_stats`` and ``mtoe_tx_arb`` pass at full size
-  (README), the last on the arbiter before its last two fixes.
-  ``mtoe_regs``, ``mtoe_timers`` and ``mtoe_tx_tmpl`` stop in clock-tree
-  synthesis with RSZ-0060, because hold repair runs out of buffers. Their
-  inputs fan out to hundreds of flops, and the minimum input delay of
-  zero puts every such flop in hold violation before the clock tree. For
-  ``mtoe_tx_tmpl`` this was the second attempt: the first stopped in
-  floorplan because its 166.6 um tall RAM macros did not fit a core at 40 %
-  utilisation, which is now 20 % for that unit. Registering the wide input
-  buses once at the unit's ports would leave one repair per input bit, and
-  that has not been done. The other units have not been routed, so 333 MHz
-  is only estimated for them by ``make synth``, before placement.
+* Layout (``make pnr``) has not reached every unit on the current RTL.
+  ``mtoe_rx_parse``, ``mtoe_stats`` and ``mtoe_exc`` pass at full size,
+  and ``mtoe_rx_lookup``, ``mtoe_tx_frame`` and ``mtoe_tx_spec`` at the
+  reduced size, with every net routed, no DRC and no negative slack at WC
+  and BC. ``mtoe_regs``, ``mtoe_conn_mgr`` and ``mtoe_tx_arb`` passed at
+  full size on RTL that has changed since (the unaligned-address check,
+  the SYN-ACK rebuild dropped at OPEN, the RST from the SYN slot) and have
+  not been run again. ``mtoe_timers``, ``mtoe_tx_tmpl``,
+  ``mtoe_rx_deliver``, ``mtoe_rtx_buf`` and ``mtoe_rx_tcp`` have not been
+  routed. The first two stopped in clock-tree synthesis before the hold
+  repair got a larger buffer budget (``syn/cts_repair.tcl``, which let
+  ``mtoe_regs`` through with 1,538 hold buffers and ``mtoe_tx_spec`` with
+  4,146), and none of the five has been run since. The full-size
+  ``mtoe_rx_lookup`` run was stopped in its first routing pass after 90
+  minutes, so no unit over about 10,000 cells has been laid out at full
+  size.
 * The start cycle still carries long paths from ``s_start_session``
   through the 128:1 length-table read into the overlay entry write and the
   beat sum of ``mtoe_tx_spec_stage`` (44 and 42 levels in a quick Yosys
   count in generic gates). Beat 0 is taken in the start cycle, so these
-  are real paths. They have not been timed on ASAP7 after placement.
+  are real paths. After routing at the reduced size ``mtoe_tx_spec`` meets
+  333 MHz with +89 ps at WC, the least margin of any unit laid out, and it
+  has not been laid out at full size.
 * Start to wire is 2 cycles on an idle link only. Behind a frame in flight
   it is 4 to 5 cycles (``start_behind``), because a beat presented on
   AXI4-Stream cannot change, so the cut beat takes one MAC beat slot (2 or

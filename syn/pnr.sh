@@ -7,7 +7,7 @@ size=$2
 build=$(realpath -m "$3")
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the flow directory of OpenROAD-flow-scripts}"
-cores=${NUM_CORES:-3}
+cores=${NUM_CORES:-4}
 
 # Yosys-abc hangs under an unset or dumb terminal or a long TMPDIR
 case "${TERM:-dumb}" in dumb) TERM=xterm ;; esac

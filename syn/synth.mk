@@ -2,11 +2,13 @@
 
 SYN_BUILD ?= $(BUILD)/syn
 
-# Units through layout, each as UNIT:SIZE. A unit runs at full size where it
-# stays under about 40,000 cells, and at 8 sessions and 256 pages otherwise.
-PNR_UNITS ?= rx_parse:full rx_lookup:full conn_mgr:full exc:full regs:full \
-             stats:full tx_arb:full tx_tmpl:full timers:full rx_deliver:full \
-             tx_frame:full rtx_buf:full rx_tcp:small tx_spec:small
+# Units through layout, each as UNIT:SIZE. A unit under about 10,000 cells
+# runs at full size, a larger one at 8 sessions and 256 pages, because the
+# detailed router here takes hours on a unit of 20,000 cells.
+PNR_UNITS ?= rx_parse:full conn_mgr:full exc:full regs:full stats:full \
+             tx_arb:full tx_tmpl:full rx_lookup:small timers:small \
+             rx_deliver:small tx_frame:small rtx_buf:small rx_tcp:small \
+             tx_spec:small
 UNIT      ?=
 SIZE      ?= full
 

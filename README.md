@@ -70,8 +70,9 @@ targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
   table. `make pnr UNIT=rx_lookup SIZE=full` runs one unit, and
   `make pnr-report` prints the table for the runs already made. The whole
   engine is far beyond what the flow routes here, so layout is done by
-  unit: at full size where a unit stays under about 40,000 cells, and at
-  8 sessions and 256 pages otherwise.
+  unit: at full size for a unit under about 10,000 cells, and at 8
+  sessions and 256 pages for the larger ones, whose full-size routing
+  takes hours here.
 - `make gate` runs `e2e_basic` in the Verilator harness on the `make synth`
   netlist with the flow's ASAP7 cell models and the macro models in
   `dv/macros`, and checks in Icarus that every control output is known
@@ -146,7 +147,7 @@ unless the row names another target.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +637 ps setup slack at WC, +1,459 ps at BC (261,816 cells, 31,012 flops, 54 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | passed at full size by `mtoe_rx_parse`, `mtoe_conn_mgr`, `mtoe_stats` and `mtoe_tx_arb` (table below); `mtoe_regs` and `mtoe_timers` stopped in clock-tree synthesis, the other units not yet routed (`doc/known_issues.rst`) | `make pnr UNIT=name` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 6 units laid out on the current RTL, 3 of them at the reduced size (table below); 3 more met it on earlier RTL and 5 are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 7 proofs pass, 5 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
@@ -181,18 +182,26 @@ macros. The largest units are the speculative controller (per-type
 readiness and beat staging), the session engine, the buffer (its 32 data
 macros) and the frame engine; the reasons are in `doc/known_issues.rst`.
 
-Layout by unit (`make pnr UNIT=name`), at full size:
+Layout by unit (`make pnr UNIT=name SIZE=size`), at 333 MHz with the WC
+and BC corners:
 
-| Unit | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted |
-|---|---|---|---|---|---|---|
-| `mtoe_rx_parse` | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
-| `mtoe_conn_mgr` | 2,535 | 0 | +1,160 / +1,510 ps | +17 / +4 ps | 0 | 0 |
-| `mtoe_stats` | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
-| `mtoe_tx_arb` | 7,755 | 1 | +473 / +1,244 ps | +74 / +21 ps | 0 | 0 |
+| Unit | Size | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|
+| `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
+| `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
+| `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 |
+| `mtoe_rx_lookup` | small | 6,239 | 0 | +1,533 / +1,999 ps | +50 / +10 ps | 0 | 0 |
+| `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 |
+| `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 |
+| `mtoe_regs` (1) | full | 6,399 | 0 | +1,351 / +1,591 ps | +49 / +14 ps | 0 | 0 |
+| `mtoe_conn_mgr` (1) | full | 2,535 | 0 | +1,160 / +1,510 ps | +17 / +4 ps | 0 | 0 |
+| `mtoe_tx_arb` (1) | full | 7,755 | 1 | +473 / +1,244 ps | +74 / +21 ps | 0 | 0 |
 
-The `mtoe_tx_arb` layout ran on the arbiter as it was before its last two
-fixes (requests of a closed session dropped, a held prefetch giving way),
-so it must be run again.
+Cells are counted after synthesis, before the flow's buffering. (1) ran on
+RTL that has changed since (the unaligned-address check, the SYN-ACK
+rebuild dropped at OPEN, the RST from the SYN slot) and must be run again.
+`mtoe_timers`, `mtoe_tx_tmpl`, `mtoe_rx_deliver`, `mtoe_rtx_buf` and
+`mtoe_rx_tcp` have not been routed (`doc/known_issues.rst`).
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
