@@ -37,13 +37,12 @@ Targets not yet met or not measured
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
 * Layout (``make pnr``) has not reached every unit on the current RTL.
-  ``mtoe_rx_parse``, ``mtoe_stats`` and ``mtoe_exc`` pass at full size,
-  and ``mtoe_rx_lookup``, ``mtoe_tx_frame`` and ``mtoe_tx_spec`` at the
-  reduced size, with every net routed, no DRC and no negative slack at WC
-  and BC. ``mtoe_regs``, ``mtoe_conn_mgr`` and ``mtoe_tx_arb`` passed at
-  full size on RTL that has changed since (the unaligned-address check,
-  the SYN-ACK rebuild dropped at OPEN, the RST from the SYN slot) and have
-  not been run again. ``mtoe_timers``, ``mtoe_tx_tmpl``,
+  ``mtoe_rx_parse``, ``mtoe_stats``, ``mtoe_exc`` and ``mtoe_conn_mgr``
+  pass at full size, and ``mtoe_rx_lookup``, ``mtoe_tx_frame`` and
+  ``mtoe_tx_spec`` at the reduced size, with every net routed, no DRC and
+  no negative slack at WC and BC. ``mtoe_regs`` and ``mtoe_tx_arb`` passed
+  at full size on RTL that has changed since (the unaligned-address check,
+  the RST from the SYN slot) and have not been run again. ``mtoe_timers``, ``mtoe_tx_tmpl``,
   ``mtoe_rx_deliver``, ``mtoe_rtx_buf`` and ``mtoe_rx_tcp`` have not been
   routed. The first two stopped in clock-tree synthesis before the hold
   repair got a larger buffer budget (``syn/cts_repair.tcl``, which let

@@ -147,7 +147,7 @@ unless the row names another target.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +637 ps setup slack at WC, +1,459 ps at BC (261,816 cells, 31,012 flops, 54 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 6 units laid out on the current RTL, 3 of them at the reduced size (table below); 3 more met it on earlier RTL and 5 are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 7 units laid out on the current RTL, 3 of them at the reduced size (table below); 2 more met it on earlier RTL and 5 are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 7 proofs pass, 5 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
@@ -193,13 +193,13 @@ and BC corners:
 | `mtoe_rx_lookup` | small | 6,239 | 0 | +1,533 / +1,999 ps | +50 / +10 ps | 0 | 0 |
 | `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 |
 | `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 |
+| `mtoe_conn_mgr` | full | 3,366 | 0 | +1,262 / +1,553 ps | +18 / +5 ps | 0 | 0 |
 | `mtoe_regs` (1) | full | 6,399 | 0 | +1,351 / +1,591 ps | +49 / +14 ps | 0 | 0 |
-| `mtoe_conn_mgr` (1) | full | 2,535 | 0 | +1,160 / +1,510 ps | +17 / +4 ps | 0 | 0 |
 | `mtoe_tx_arb` (1) | full | 7,755 | 1 | +473 / +1,244 ps | +74 / +21 ps | 0 | 0 |
 
 Cells are counted after synthesis, before the flow's buffering. (1) ran on
-RTL that has changed since (the unaligned-address check, the SYN-ACK
-rebuild dropped at OPEN, the RST from the SYN slot) and must be run again.
+RTL that has changed since (the unaligned-address check, the RST from the
+SYN slot) and must be run again.
 `mtoe_timers`, `mtoe_tx_tmpl`, `mtoe_rx_deliver`, `mtoe_rtx_buf` and
 `mtoe_rx_tcp` have not been routed (`doc/known_issues.rst`).
 
