@@ -147,7 +147,7 @@ unless the row names another target.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +637 ps setup slack at WC, +1,459 ps at BC (261,816 cells, 31,012 flops, 54 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 7 units laid out on the current RTL, 3 of them at the reduced size (table below); 2 more met it on earlier RTL and 5 are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 9 units laid out, 3 of them at the reduced size (table below); 5 units are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 7 proofs pass, 5 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
@@ -194,12 +194,11 @@ and BC corners:
 | `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 |
 | `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 |
 | `mtoe_conn_mgr` | full | 3,366 | 0 | +1,262 / +1,553 ps | +18 / +5 ps | 0 | 0 |
-| `mtoe_regs` (1) | full | 6,399 | 0 | +1,351 / +1,591 ps | +49 / +14 ps | 0 | 0 |
-| `mtoe_tx_arb` (1) | full | 7,755 | 1 | +473 / +1,244 ps | +74 / +21 ps | 0 | 0 |
+| `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 |
+| `mtoe_tx_arb` | full | 8,786 | 1 | +357 / +1,193 ps | +61 / +8 ps | 0 | 0 |
 
-Cells are counted after synthesis, before the flow's buffering. (1) ran on
-RTL that has changed since (the unaligned-address check, the RST from the
-SYN slot) and must be run again.
+Cells are counted after synthesis, before the flow's buffering. Every row
+ran on the current RTL.
 `mtoe_timers`, `mtoe_tx_tmpl`, `mtoe_rx_deliver`, `mtoe_rtx_buf` and
 `mtoe_rx_tcp` have not been routed (`doc/known_issues.rst`).
 
