@@ -1,6 +1,4 @@
 `verilator_config
-// Each unit is verilated on its own, because module inlining did not finish
-// on the flattened netlist, which has up to 35,000 instances of a cell type.
-hier_block -module "*.u_*"
+// The cell models carry zero-delay specify blocks and their own timescale
 lint_off -rule SPECIFYIGN
 lint_off -rule TIMESCALEMOD
