@@ -11,15 +11,20 @@ Failing tests
 
 Every unit testbench and every top-level test passes.
 
-``e2e_basic`` has not run on the netlist after two attempts, so ``make
-gate`` does not finish. A flat Verilator build never finished, and
-Verilator 5.052 builds every unit of the full-size netlist as a
-hierarchical block in about 23 min with JOBS=2, but the top-level run of
-that build still reads the whole netlist and stalls in the same module
-inlining loop as the flat build (and in scope building with
-``-fno-inline``). The next step is a top-level run that sees only the
-units' ports, or a Verilator whose inliner copes with 35,000 instances
-of one cell type. The reset check on the netlist passes.
+``e2e_basic`` fails on the netlist, so ``make gate`` fails, although the
+reset check passes. The harness now builds on the netlist (each unit is
+verilated on its own into a library, and the top level reads only the
+wrappers) and the test runs to its end. Verilator 5.052, however,
+updates the output of the flop cell's sequential UDP at once, so a flop
+fed by another flop on the same clock can take that flop's new value in
+the same edge. In ``mtoe_timers`` this corrupts the session number in
+the scan pipeline, an RTO expiry is raised 36 cycles after the SYN, and
+the engine sends a RST at the retry limit (``unexpected RST`` at cycle
+648). The same port traffic replayed into that unit alone gives the
+RTL's outputs in every cycle under Icarus, and the harness passes with
+the other 13 units from the netlist and ``mtoe_timers`` from the RTL.
+Closing this needs a Verilator whose sequential UDPs update like
+nonblocking assignments, or an event-driven simulator under the harness.
 
 Targets not yet met or not measured
 -----------------------------------

@@ -1246,19 +1246,21 @@ pass.
   against the reference model and tshark stays on.
 
 The only flop in the netlist is ``DFFHQx4``, whose model is a sequential
-UDP with a specify block. Icarus and Verilator 5.052 both simulate the
-UDP, and the specify blocks only carry zero delays, so Icarus's "sorry"
-messages about ``ifnone`` edge paths and Verilator's SPECIFYIGN warnings
-can be ignored.
+UDP with a specify block. The specify blocks only carry zero delays, so
+Icarus's "sorry" messages about ``ifnone`` edge paths and Verilator's
+SPECIFYIGN warnings can be ignored.
 
 Flattened, the netlist does not get through Verilator, because its module
-inlining pass, faced with up to 35,000 instances of one cell type, had
-not finished when we stopped it. ``make gate`` therefore builds each unit
-as a hierarchical block (``dv/gate/netlist.vlt``), and compiles the C++
-at ``-O0``, which is several times faster than ``-O2`` on code of this
-size. The top-level run of the hierarchical build, however, still reads
-the whole netlist and stalls in the same pass, so ``e2e_basic`` has not
-yet run on the netlist (see the known issues).
+inlining pass, faced with up to 35,000 instances of one cell type, does
+not finish. A hierarchical build (``--hierarchical``) builds every unit
+but stalls in the same pass at the top level, which still reads the
+whole netlist. ``make gate`` therefore splits the netlist into one file
+per unit and one for the top wiring (``dv/gate/split_netlist.py``), and
+verilates each unit on its own into a library behind a DPI wrapper
+module (``--lib-create``). The harness is then built on the top wiring
+and the 14 wrappers, so the top-level step never reads a unit body. The
+C++ is compiled at ``-O0``, which is several times faster than ``-O2``
+on code of this size.
 
 .. list-table::
    :header-rows: 1
@@ -1270,25 +1272,49 @@ yet run on the netlist (see the known issues).
      - Peak memory
    * - Icarus compile and reset from X
      - pass
-     - 48 s and 40 s
+     - 1.3 min
      - 2.7 GB
-   * - Verilator, 14 unit blocks and their C++
+   * - Verilator, 14 unit libraries, one at a time
      - built
-     - 23 min
-     - 6.6 GB in all
-   * - Verilator, top-level run
-     - stopped after 8 min
-     - not finished
-     - 3.5 GB
+     - 14.4 min in all, 3.2 min for ``mtoe_tx_spec``
+     - 1.2 GB (``mtoe_tx_spec``)
+   * - Verilator, harness on the top wiring and the wrappers
+     - built
+     - 59 s
+     - 0.3 GB
+   * - ``e2e_basic`` seed 1, 10,416 cycles
+     - fail
+     - 221 s
+     - not measured
 
-The figures are from ``make gate`` on the netlist of 259,408 cells, on
-the 8-core machine shared with two layout runs, with JOBS=2.
+The figures are from ``make gate`` on the netlist of 261,816 cells, on
+the 8-core machine shared with two layout runs, with JOBS=2. The whole
+run took 20.4 min. The peak memory of a step is that of its largest
+single process.
 
 To see that the reset check can fail, ``mtoe_rx_deliver`` was
 resynthesized from the RTL with the handshake qualification of
 ``m_strat_tlast`` and ``m_strat_tuser`` taken out and put in place of
 its module in the netlist. The check then reports both outputs unknown
 in each of the 200 cycles after reset.
+
+``e2e_basic`` fails because of the way Verilator 5.052 simulates the
+flop model, not because of the netlist. Verilator turns the UDP into a
+clocked block whose output is updated at once, as if by a blocking
+assignment, so a flop whose D input comes from another flop on the same
+clock can take that flop's new value in the same edge. In the failing
+run this happens in the scan pipeline of ``mtoe_timers``
+(``u_scan.scan_session`` takes the new value of
+``u_scan.scan1_session_reg``), the unit raises an RTO expiry 36 cycles
+after the SYN, and the session engine ends with a RST at the retry
+limit. Two checks place the fault. Built by hand with the libraries of
+the other 13 units and the RTL of ``mtoe_timers``, the harness passes
+``e2e_basic``, and with the library of ``mtoe_timers`` among the RTL of
+the other units it fails with the same unexpected RST. And the port
+traffic of ``mtoe_timers`` from that run, replayed for 400 cycles into
+the unit's netlist and its RTL side by side, gives the same outputs in
+every cycle under Icarus, while under Verilator the netlist raises the
+expiry in the same cycle as in the harness.
 
 Running
 -------

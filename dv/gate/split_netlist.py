@@ -5,7 +5,9 @@ import argparse
 import pathlib
 import re
 
-# Yosys names each unit like \mtoe_rx_tcp$mtoe_top.u_rx_tcp
+# Yosys names each unit like \mtoe_rx_tcp$mtoe_top.u_rx_tcp. We rename it
+# to the plain unit name, which is also the name of the wrapper module that
+# Verilator writes for the unit's library.
 UNIT_NAME = re.compile(r"\\(mtoe_\w+)\$mtoe_top\.u_\w+\s")
 MODULE = re.compile(r"^module\s+([\w$]+)")
 
@@ -21,7 +23,7 @@ def main():
     units = []
     handle = None
 
-    # Each module goes to its own file under the plain unit name
+    # One file per module, without the attributes between modules
     with open(args.netlist) as netlist:
         for line in netlist:
             line = UNIT_NAME.sub(lambda match: match.group(1) + " ", line)
@@ -37,7 +39,7 @@ def main():
                 handle.close()
                 handle = None
 
-    if "mtoe_top" not in [p.stem for p in out.glob("*.v")]:
+    if not (out / "mtoe_top.v").exists():
         raise SystemExit("FAIL: no mtoe_top in the netlist")
     (out / "units.txt").write_text("".join(f"{name}\n" for name in units))
 
