@@ -78,8 +78,9 @@ targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
   `dv/macros`, and checks in Icarus that every control output is known
   after a reset from unknown state. The reset check passes. The harness
   builds on the netlist, one Verilator library per unit, but `e2e_basic`
-  fails there, because Verilator's model of the flop cell lets a flop
-  take its neighbour's new value in the same edge (`doc/known_issues.rst`).
+  fails there, because in Verilator's model of the flop cell a flop can
+  take the new value of the flop that feeds it in the same edge
+  (`doc/known_issues.rst`).
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, tshark and scapy
 (Debian packages), rumur for the models, OpenROAD-flow-scripts for
