@@ -339,12 +339,31 @@ they pass instead, and the header stage adds the fixed words (protocol,
 TCP length, data offset and the timestamp option's kind and length) in
 place of the buffer sum that a RST never has.
 
-A RST still owed when the session is opened again belongs to the old
-connection, so the arbiter drops it as the published state leaves CLOSED.
-OPEN and BUILD clear ``synack_ready`` as their SYN-slot build starts, so
-no RST is granted from that slot while it is rewritten. Normally the RST
-has long gone by then, since a CLOSED session's RST is eligible at once
-and the fairness hold bounds its wait.
+A RST owed by the old connection must leave with the old addresses,
+ports and sequence number before OPEN or BUILD rewrites the SYN slot
+(RFC 9293 section 3.10.5 sends it). The arbiter reports every RST it
+owes on ``rst_owed``, from the request until the frame ends, because a cut
+RST is put back only at its end. The connection manager holds the
+SYN-slot build of OPEN and BUILD while the RST of the command's session
+is owed and can still leave, that is while the session has a built slot
+(``tmpl_ready`` or ``synack_ready``) or a control-slot build or SYN-ACK
+rebuild is pending or running. The pending builds take the port in the
+meantime, so after an ABORT in SYN-RECEIVED that landed before the
+rebuild, the rebuild runs, the RST goes out from it, and only then does
+OPEN rewrite the slot. We register the selected flag, so the grant path
+sees one flop.
+
+The wait is bounded by the RST's own trip: its build, behind at most one
+pending build per session, then the round-robin of control frames behind
+orders, which the fairness hold serves one frame
+per ``MTOE_STARVE_LIMIT`` cycles. Only the MAC holding ``tready`` low can
+stretch it further, and then the SYN of the OPEN could not leave either.
+A RST owed in SYN-SENT (the answer to an unacceptable ACK) that is still
+waiting when the session closes from SYN-SENT has no slot it may use in
+CLOSED, so OPEN does not wait for it. The arbiter drops it as the
+published state leaves CLOSED, which is the only RST it ever drops there.
+OPEN and BUILD also clear ``synack_ready`` and cancel a SYN-ACK rebuild
+left by the last connection as their build starts.
 
 Receive path
 ------------

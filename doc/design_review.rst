@@ -12,8 +12,9 @@ message type and pipelined the payload sum. It worked from the changed
 documents alone, so where the RTL turned out not to have a fault the row
 says so and keeps the test that would catch it. Rows DR-30 to DR-37 come
 from a reading of the RTL of the RTO limit guard and of the RST that an
-ABORT in SYN-RECEIVED sends from the SYN slot. Rows of severity none
-were checked and are not faults.
+ABORT in SYN-RECEIVED sends from the SYN slot. Rows DR-38 to DR-41 come
+from the change that holds OPEN and BUILD while the old connection owes a
+RST. Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
 they name a unit testbench under ``dv/unit``. Model runs are the names
@@ -385,3 +386,46 @@ fail, and does.
        backs off from zero, so with RETRY of 2 the next expiry can
        already be the limit.
      - ``dv/unit/timers``, ``dv/unit/rx_tcp``, ``rto_limit_ack``
+   * - DR-38
+     - ABORT in SYN-RECEIVED lands while the SYN-ACK rebuild waits for a
+       SYN retransmission in flight, and OPEN follows at once. OPEN's
+       build is granted first and cancels the rebuild, so
+       ``synack_ready`` never rises, and the arbiter drops the owed RST
+       when the state leaves CLOSED. The RST that RFC 9293 section
+       3.10.5 requires is never sent.
+     - medium
+     - The arbiter reports ``rst_owed``, and the connection manager holds
+       the SYN-slot build of OPEN and BUILD while the RST of the session is
+       owed and has a slot or a pending build to leave from. The rebuild
+       runs first and the RST leaves from it.
+     - ``dv/unit/conn_mgr`` (OPEN with a RST owed, OPEN behind a held
+       RST), assertion ``a_cmd_build_after_rst``
+   * - DR-39
+     - The same ABORT followed by BUILD with new addresses. BUILD's build
+       runs first, the old rebuild after it sets ``synack_ready``, and the
+       RST goes out with the addresses and ports BUILD wrote.
+     - medium
+     - BUILD waits like OPEN, and its build cancels a rebuild left by the
+       last connection, so its build is the last one of the slot.
+     - ``dv/unit/conn_mgr`` (BUILD with a RST owed, BUILD with a rebuild
+       pending)
+   * - DR-40
+     - A RST granted and then cut by an order is not in ``rst_reg``
+       between the grant and the end of its cut frame, so a hold on
+       ``rst_reg`` alone lets OPEN rewrite the slot before the RST is sent
+       again.
+     - medium
+     - ``rst_owed`` also covers a granted RST until its frame ends, and
+       the request cycle itself.
+     - ``dv/unit/tx_ctrl`` (RST owed across a cut), assertion
+       ``a_rst_owed_on_wire``
+   * - DR-41
+     - A RST owed in SYN-SENT and still waiting when the session closes
+       from SYN-SENT can never be granted in CLOSED, so a hold on it would
+       stall OPEN forever.
+     - high
+     - The hold applies only while the session has a built slot or a
+       pending or running build. Such a RST is dropped when the state
+       leaves CLOSED, as before.
+     - ``dv/unit/conn_mgr`` (OPEN with a RST that cannot leave),
+       ``dv/unit/tx_ctrl`` (RST without a built slot)

@@ -734,13 +734,16 @@ Where requests meet
        with it, so the first frame of the session's next connection can
        be cut. A retransmission read that finds nothing left to send also
        drops the request and its cut.
-   * - Owed RST and a new OPEN of its session
-     - The RST belongs to the old connection. From the SYN slot it can be
-       granted until OPEN starts its SYN-slot build, and from the control
-       slot until ``open_*``. A RST still waiting when the published state leaves
-       CLOSED is dropped, unless it was requested in that cycle. A RST
-       granted while CLOSED and cut after the state left CLOSED is neither
-       sent again nor counted as a cut of the new connection.
+   * - Owed RST and OPEN or BUILD of its session
+     - The RST belongs to the old connection and is sent first, with its
+       addresses, ports and SEQ (RFC 9293 section 3.10.5). The command's
+       SYN-slot build waits until the RST frame has ended whole, and a
+       SYN-ACK rebuild or control-slot build still pending for the old
+       connection runs before it, so the RST has a slot to leave from.
+       ``cmd_done`` comes correspondingly later. The exception is a RST
+       owed in SYN-SENT when the session closed from there, which may use
+       no slot in CLOSED. OPEN does not wait for it, and it is dropped when
+       the published state leaves CLOSED.
    * - FIN-WAIT-2 with no FIN from the peer
      - The session closes when the long timer, armed with the
        ``TIME_WAIT`` interval on entering FIN-WAIT-2, expires.
@@ -851,6 +854,12 @@ Published state
      - The SYN slot holds the options agreed with the peer, so a SYN-ACK
        or a RST can be sent from it. Cleared when OPEN or BUILD starts to
        rebuild the SYN slot.
+   * - ``rst_owed``
+     - ``mtoe_tx_arb``
+     - A RST of the session is owed: requested and not yet granted, or
+       granted and its frame not yet ended. It is high in the cycle of the
+       ``ctl_*`` request and falls in the cycle after the frame's end. Not
+       registered.
    * - ``frame_busy``
      - ``mtoe_tx_frame``
      - A frame of the session is granted in this cycle or is in flight,
@@ -916,7 +925,12 @@ Only one command is in progress at a time.
   command, SYN-ACK rebuilds, then builds after the handshake. A SYN-slot
   build (OPEN, BUILD or the rebuild before a SYN-ACK) is not started while
   ``frame_busy`` of its session is high, so a SYN already granted is sent
-  whole from the old slot.
+  whole from the old slot. The build of OPEN and BUILD is also not
+  started while ``rst_owed`` of its session is high and the session has a
+  built slot or a pending or running build that the RST can leave from.
+  ``rst_owed`` is sampled into a flop, so the build is requested two
+  cycles after the last cycle the RST was owed at the earliest, and the
+  other builds take the port while the command waits.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
@@ -940,7 +954,8 @@ pulse with the agreed options. ``mtoe_conn_mgr`` then rebuilds the SYN
 slot with them and sets the session's ``synack_ready`` bit, which OPEN
 and BUILD clear. A rebuild or control-slot build that the last connection
 still has pending when OPEN's own build is granted is dropped, so the new
-SYN always carries the options the host configured. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
+SYN always carries the options the host configured. BUILD drops a pending
+rebuild the same way. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),
 and ``mtoe_tx_arb`` sends it only while the session is in SYN-RECEIVED
 and its ``synack_ready`` bit is set.
 

@@ -152,19 +152,16 @@ Weaknesses
   was handed to the session engine, does not stop the abort. An ACK of
   everything outstanding does, and with ``RETRY`` of 2 or more any
   advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
-* A RST owed by the old connection that is still waiting when the host
-  opens the session again is dropped, although RFC 9293 section 3.10.5
-  sends it. It waits that long only behind a long stream of orders of
-  other sessions, or after an ABORT in SYN-RECEIVED that lands before the
-  SYN-ACK rebuild when OPEN follows at once. The drop is covered by
-  ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
-  that long.
-* BUILD does not cancel a SYN-ACK rebuild still pending from an ABORT in
-  SYN-RECEIVED that landed before it. That rebuild runs after BUILD's own
-  build, sets ``synack_ready`` and lets the owed RST out with the
-  addresses and ports that BUILD wrote, which belong to another peer if
-  BUILD changed them. OPEN rebuilds the slot again, so the next SYN is not
-  affected. No test covers it.
+* A SYN-ACK rebuild reads the session parameters current when it runs.
+  If the host writes new addresses for a session after an ABORT in
+  SYN-RECEIVED but before the rebuild of that connection has read them,
+  the owed RST leaves with the new addresses. The rebuild waits only for a
+  SYN retransmission in flight and for other pending builds, so the window
+  is short, but no rule keeps the host out of it.
+* A RST owed in SYN-SENT (the answer to an unacceptable ACK) that is still
+  waiting when the session closes from SYN-SENT is dropped at the next
+  OPEN instead of being sent, because CLOSED lets a RST use the SYN slot
+  only once it holds the agreed options.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

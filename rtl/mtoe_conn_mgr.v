@@ -71,6 +71,7 @@ module mtoe_conn_mgr #(
     input  wire                 synrcv_ws_ok,
     output wire [ SESSIONS-1:0] synack_ready,
     input  wire [ SESSIONS-1:0] frame_busy,
+    input  wire [ SESSIONS-1:0] rst_owed,
 
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire                              spec_busy,
@@ -211,13 +212,33 @@ module mtoe_conn_mgr #(
     end
   end
 
+  // Owed RST of the command's session, registered to keep the two session
+  // selects out of the grant path
+  reg rst_wait_reg;
+  wire [SESSIONS-1:0] slot_ready = tmpl_ready_reg | synack_ready_reg | est_pend_reg | syn_pend_reg;
+  wire build_running = (bld_valid_reg || bld_busy_reg) && !bld_for_cmd_reg &&
+      (bld_session_reg == session_reg);
+  wire rst_wait = rst_owed[session_reg] && (slot_ready[session_reg] || build_running);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rst_wait_reg <= 1'b0;
+    end else begin
+      rst_wait_reg <= rst_wait;
+    end
+  end
+
   // The command goes first when both want the build port, because the
   // pending handshakes stay in their bits and lose nothing by waiting.
   wire bld_free = !bld_valid_reg && !bld_busy_reg;
 
   // A SYN-slot build waits while a frame of its session is granted or in
   // flight, because a SYN retransmission would read the slot half rewritten.
-  wire cmd_build_grant = bld_free && (state_reg == S_BUILD) && !frame_busy[session_reg];
+  // OPEN and BUILD also wait while the old connection owes a RST that can
+  // still leave from a built slot or one being built, so that the RST goes
+  // out with the old addresses first. The pending builds run meanwhile.
+  wire cmd_build_grant = bld_free && (state_reg == S_BUILD) && !frame_busy[session_reg] &&
+      !rst_wait_reg;
   wire syn_build_grant = bld_free && !cmd_build_grant && syn_any && !frame_busy[syn_pick];
   wire est_build_grant = bld_free && !cmd_build_grant && !syn_any && est_any;
   wire bld_accept = bld_valid_reg && bld_ready;
@@ -458,8 +479,9 @@ module mtoe_conn_mgr #(
       end
 
       // SYN-ACK rebuilds, with the options agreed with the peer's SYN
+      // OPEN and BUILD cancel a rebuild left by the last connection
       syn_pend_reg <= (syn_pend_reg & ~(syn_build_grant ? syn_pick_bit : {SESSIONS{1'b0}})
-          & ~(open_build || open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
+          & ~(cmd_build_grant || open_valid_reg ? cmd_bit : {SESSIONS{1'b0}}))
           | (synrcv_valid ? synrcv_bit : {SESSIONS{1'b0}});
       // OPEN and BUILD clear it as their SYN-slot build starts, so a RST of
       // the old connection never reads the slot while it is rewritten

@@ -198,6 +198,7 @@ module mtoe_top #(
   wire                               synrcv_ws_ok;
   wire [               SESSIONS-1:0] synack_ready;
   wire [               SESSIONS-1:0] frame_busy;
+  wire [               SESSIONS-1:0] rst_owed;
 
   // Parsed receive beats and header events
   wire                               pb_valid;
@@ -558,6 +559,7 @@ module mtoe_top #(
       .synrcv_ws_ok     (synrcv_ws_ok),
       .synack_ready     (synack_ready),
       .frame_busy       (frame_busy),
+      .rst_owed         (rst_owed),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
       .spec_busy_session(spec_busy_session),
@@ -1041,7 +1043,8 @@ module mtoe_top #(
       .txs_valid     (txs_valid),
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
-      .arb_hold      (arb_hold)
+      .arb_hold      (arb_hold),
+      .rst_owed      (rst_owed)
   );
 
   // Frame engine

@@ -76,7 +76,8 @@ module mtoe_tx_arb #(
     output wire [  SESSION_W-1:0] txs_session,
     output wire [`MTOE_STX_W-1:0] txs_kind,
 
-    output wire arb_hold
+    output wire                arb_hold,
+    output wire [SESSIONS-1:0] rst_owed
 );
 
   localparam DUP_W = 2;
@@ -488,8 +489,10 @@ module mtoe_tx_arb #(
     end else begin
       ack_reg          <= ack_next & ~closed;
       chal_reg         <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE) & ~closed;
-      // A RST still owed when the session opens again is the old
-      // connection's and is dropped. One requested in that cycle is new.
+      // OPEN waits for every owed RST that has a slot to leave from, so one
+      // still owed when the session opens again was owed in SYN-SENT and
+      // lost its slot when the session closed. It is dropped. One requested
+      // in that cycle is new.
       rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST) & ~(opening & ~rst_set);
       // A handshake request left over from an earlier state is dropped
       syn_reg          <= flag_next(syn_reg, `MTOE_CTL_SYN) & in_syn_sent;
@@ -651,6 +654,24 @@ module mtoe_tx_arb #(
   end
 
   assign arb_hold = (|fast_pend_reg) || starved;
+
+  // Owed RSTs for the connection manager. A granted RST stays owed until
+  // its frame ends, because a cut puts it back only then.
+  reg  rst_fly_reg;
+  wire rst_grant = ctl_grant && (c_kind == `MTOE_CTL_RST);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rst_fly_reg <= 1'b0;
+    end else if (rst_grant) begin
+      rst_fly_reg <= 1'b1;
+    end else if (end_ctl) begin
+      rst_fly_reg <= 1'b0;
+    end
+  end
+
+  wire [SESSIONS-1:0] fly_bit = rst_fly_reg ? (one << inf_session_reg) : {SESSIONS{1'b0}};
+  assign rst_owed = rst_reg | rst_set | fly_bit;
 
   // Statistics
   assign txs_valid = fs_end_valid && fs_end_sent;

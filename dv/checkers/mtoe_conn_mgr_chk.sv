@@ -15,6 +15,9 @@ module mtoe_conn_mgr_chk (
     input logic bld_full,
     input logic [31:0] frame_busy,
     input logic [31:0] synack_ready,
+    input logic [31:0] tmpl_ready,
+    input logic [31:0] rst_owed,
+    input logic bld_for_cmd_reg,
     input logic lk_cmd_valid,
     input logic lk_cmd_done
 );
@@ -70,6 +73,20 @@ module mtoe_conn_mgr_chk (
   a_syn_build_unready :
   assert property (@(posedge clk) disable iff (rst)
       bld_valid && !bld_full |-> !synack_ready[bld_session]);
+
+  // OPEN and BUILD rewrite the SYN slot only after a RST owed by the old
+  // connection from a built slot has left. The grant reads a registered copy,
+  // so the request rises two cycles after the owed state it was decided on.
+  logic [31:0] owed_ready_prev;
+  logic [31:0] owed_ready_prev2;
+  always_ff @(posedge clk) begin
+    owed_ready_prev  <= rst_owed & (tmpl_ready | synack_ready);
+    owed_ready_prev2 <= owed_ready_prev;
+  end
+
+  a_cmd_build_after_rst :
+  assert property (@(posedge clk) disable iff (rst)
+      $rose(bld_valid) && bld_for_cmd_reg |-> !owed_ready_prev2[bld_session]);
 
 endmodule
 

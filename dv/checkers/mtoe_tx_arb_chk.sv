@@ -36,6 +36,7 @@ module mtoe_tx_arb_chk #(
     input logic                   fs_end_sent,
 
     input logic arb_hold,
+    input logic [SESSIONS-1:0] rst_owed,
 
     input logic [              SESSIONS-1:0] tmpl_ready,
     input logic [              SESSIONS-1:0] synack_ready,
@@ -119,6 +120,25 @@ module mtoe_tx_arb_chk #(
       was_closed <= closed;
     end
   end
+
+  // A granted RST is reported owed until its frame ends, because a cut
+  // puts it back only then
+  logic [SESSIONS-1:0] rst_on_wire;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rst_on_wire <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (fs_valid && fs_ready && fs_kind == `MTOE_STX_RST && fs_session == s)
+          rst_on_wire[s] <= 1'b1;
+        else if (fs_end_valid && fs_end_kind == `MTOE_STX_RST && fs_end_session == s)
+          rst_on_wire[s] <= 1'b0;
+      end
+    end
+  end
+
+  a_rst_owed_on_wire :
+  assert property ((rst_on_wire & ~rst_owed) == '0);
 
   a_rst_of_this_open :
   assert property (fs_valid && fs_ready && fs_kind == `MTOE_STX_RST && !closed[fs_session] |->
@@ -286,6 +306,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_end_cut    (fs_end_cut),
     .fs_end_sent   (fs_end_sent),
     .arb_hold      (arb_hold),
+    .rst_owed      (rst_owed),
     .tmpl_ready    (tmpl_ready),
     .synack_ready  (synack_ready),
     .tcp_state     (tcp_state)

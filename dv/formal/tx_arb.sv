@@ -58,6 +58,7 @@ module tx_arb #(
   wire [    SESSION_W-1:0] txs_session;
   wire [  `MTOE_STX_W-1:0] txs_kind;
   wire                     arb_hold;
+  wire [     SESSIONS-1:0] rst_owed;
 
   mtoe_tx_arb #(
       .SESSIONS (SESSIONS),
@@ -109,7 +110,8 @@ module tx_arb #(
       .txs_valid     (txs_valid),
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
-      .arb_hold      (arb_hold)
+      .arb_hold      (arb_hold),
+      .rst_owed      (rst_owed)
   );
 
   // Reset first

@@ -55,7 +55,11 @@ module tb;
   logic [SESSION_W-1:0] synrcv_session = '0;
   logic synrcv_ts_ok = 1'b0;
   logic synrcv_ws_ok = 1'b0;
-  logic [SESSIONS-1:0] frame_busy = '0;
+  logic [SESSIONS-1:0] frame_busy_test = '0;
+  logic [SESSIONS-1:0] rst_frame = '0;
+  wire [SESSIONS-1:0] frame_busy = frame_busy_test | rst_frame;
+  logic [SESSIONS-1:0] rst_owed = '0;
+  logic [SESSIONS-1:0] rst_held = '0;
   wire [SESSIONS-1:0] synack_ready;
   logic [SESSIONS*4-1:0] tcp_state = '0;
   logic spec_busy = 1'b0;
@@ -121,6 +125,7 @@ module tb;
       .synrcv_ts_ok     (synrcv_ts_ok),
       .synrcv_ws_ok     (synrcv_ws_ok),
       .frame_busy       (frame_busy),
+      .rst_owed         (rst_owed),
       .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
@@ -250,6 +255,32 @@ module tb;
         hev_refuse = engine_refuse[3:0];
         step();
         hev_done = 1'b0;
+      end
+    end
+  end
+
+  // Arbiter model: an owed RST is granted once its session has a built slot
+  // and the test no longer holds it back, reads the slot for RST_CYCLES and
+  // is owed until its frame ends
+  localparam int RST_CYCLES = 12;
+
+  initial begin
+    forever begin
+      step();
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (!rst && rst_owed[s] && !rst_held[s] && !rst_frame[s] &&
+            (synack_ready[s] || tmpl_ready[s])) begin
+          log("rst", s, {30'd0, synack_ready[s], tmpl_ready[s]});
+          rst_frame[s] = 1'b1;
+          fork
+            automatic int fs = s;
+            begin
+              step(RST_CYCLES);
+              rst_frame[fs] = 1'b0;
+              rst_owed[fs]  = 1'b0;
+            end
+          join_none
+        end
       end
     end
   end
@@ -483,7 +514,7 @@ module tb;
 
     // The peer's SYN arrives while our SYN retransmission is still being
     // sent: the rebuild waits for the frame to end
-    frame_busy[6] = 1'b1;
+    frame_busy_test[6] = 1'b1;
     set_state(6, `MTOE_ST_SYN_RECEIVED);
     synrcv_valid   = 1'b1;
     synrcv_session = 6;
@@ -493,7 +524,7 @@ module tb;
     synrcv_valid = 1'b0;
     step(40);
     check(trace.size() == 0, "SYN slot rebuilt under a frame of the session");
-    frame_busy[6] = 1'b0;
+    frame_busy_test[6] = 1'b0;
     step(60);
     expect_trace('{"build syn"}, 6, "SYN-ACK rebuild after the frame");
     check(synack_ready[6], "synack_ready after the delayed rebuild");
@@ -510,7 +541,7 @@ module tb;
     // ABORT in SYN-RECEIVED before the SYN-ACK rebuild could start, then
     // OPEN at once. The old connection's rebuild must not follow the new
     // SYN-slot build, or the new SYN carries the old peer's options.
-    frame_busy[6] = 1'b1;
+    frame_busy_test[6] = 1'b1;
     set_state(6, `MTOE_ST_SYN_RECEIVED);
     synrcv_valid   = 1'b1;
     synrcv_session = 6;
@@ -524,7 +555,7 @@ module tb;
       command(`MTOE_CMD_OPEN, 6, 32'h800, `MTOE_REFUSE_NONE, "OPEN after an early ABORT");
       begin
         step(20);
-        frame_busy[6] = 1'b0;
+        frame_busy_test[6] = 1'b0;
       end
     join
     step(100);
@@ -544,6 +575,86 @@ module tb;
       check(syn_builds == 1, $sformatf("%0d SYN-slot builds for one OPEN", syn_builds));
     end
     check(!synack_ready[6], "synack_ready after OPEN with an old rebuild pending");
+    trace.delete();
+
+
+    // ABORT in SYN-RECEIVED before the SYN-ACK rebuild, then OPEN at once.
+    // The owed RST leaves from the rebuilt slot of the old connection, and
+    // only then does OPEN rewrite the slot.
+    frame_busy_test[6] = 1'b1;
+    set_state(6, `MTOE_ST_SYN_RECEIVED);
+    synrcv_valid   = 1'b1;
+    synrcv_session = 6;
+    synrcv_ts_ok   = 1'b1;
+    synrcv_ws_ok   = 1'b0;
+    step();
+    synrcv_valid = 1'b0;
+    step(5);
+    set_state(6, `MTOE_ST_CLOSED);
+    rst_owed[6] = 1'b1;
+    trace.delete();
+    fork
+      command(`MTOE_CMD_OPEN, 6, 32'h900, `MTOE_REFUSE_NONE, "OPEN with a RST owed");
+      begin
+        step(20);
+        frame_busy_test[6] = 1'b0;
+      end
+    join
+    step(100);
+    expect_trace('{"build syn", "rst", "build syn", "open", "hev 1"}, 6, "OPEN with a RST owed");
+    check(trace.size() == 5 && trace[0].data == 32'd2 && trace[1].data == 32'd2 &&
+              trace[2].data == 32'd3, "OPEN with a RST owed: options of the builds and the RST");
+    check(!rst_owed[6] && !synack_ready[6], "OPEN with a RST owed: flags after OPEN");
+    trace.delete();
+
+    // The same with BUILD, whose build must also be the last one of the slot
+    frame_busy_test[6] = 1'b1;
+    set_state(6, `MTOE_ST_SYN_RECEIVED);
+    synrcv_valid   = 1'b1;
+    synrcv_session = 6;
+    synrcv_ts_ok   = 1'b0;
+    synrcv_ws_ok   = 1'b1;
+    step();
+    synrcv_valid = 1'b0;
+    step(5);
+    set_state(6, `MTOE_ST_CLOSED);
+    rst_owed[6] = 1'b1;
+    fork
+      command(`MTOE_CMD_BUILD, 6, 0, `MTOE_REFUSE_NONE, "BUILD with a RST owed");
+      begin
+        step(20);
+        frame_busy_test[6] = 1'b0;
+      end
+    join
+    step(100);
+    expect_trace('{"build syn", "rst", "build syn"}, 6, "BUILD with a RST owed");
+    check(trace.size() == 3 && trace[0].data == 32'd1 && trace[2].data == 32'd3,
+          "BUILD with a RST owed: options of the builds");
+    check(!synack_ready[6], "BUILD with a RST owed: synack_ready after BUILD");
+    trace.delete();
+
+    // A peer RST in SYN-RECEIVED before the rebuild owes nothing, and BUILD
+    // cancels the rebuild
+    frame_busy_test[6] = 1'b1;
+    set_state(6, `MTOE_ST_SYN_RECEIVED);
+    synrcv_valid   = 1'b1;
+    synrcv_session = 6;
+    synrcv_ts_ok   = 1'b1;
+    synrcv_ws_ok   = 1'b1;
+    step();
+    synrcv_valid = 1'b0;
+    step(5);
+    set_state(6, `MTOE_ST_CLOSED);
+    fork
+      command(`MTOE_CMD_BUILD, 6, 0, `MTOE_REFUSE_NONE, "BUILD with a rebuild pending");
+      begin
+        step(20);
+        frame_busy_test[6] = 1'b0;
+      end
+    join
+    step(100);
+    expect_trace('{"build syn"}, 6, "BUILD with a rebuild pending");
+    check(!synack_ready[6], "BUILD with a rebuild pending: synack_ready after BUILD");
     trace.delete();
 
     // Handshakes of many sessions settling back to back are all built, one
@@ -572,6 +683,41 @@ module tb;
       check(full_builds == 10, $sformatf("%0d full builds", full_builds));
     end
     trace.delete();
+
+    // A RST owed from the control slot is held back by traffic for a long
+    // time. OPEN waits for it without touching the slot.
+    command(`MTOE_CMD_INSERT, 12, 0, `MTOE_REFUSE_NONE, "insert with a RST owed");
+    trace.delete();
+    rst_held[12] = 1'b1;
+    rst_owed[12] = 1'b1;
+    begin
+      longint open_start;
+      open_start = cycle;
+      fork
+        command(`MTOE_CMD_OPEN, 12, 32'hC00, `MTOE_REFUSE_NONE, "OPEN behind a held RST");
+        begin
+          step(400);
+          check(trace.size() == 0, "OPEN behind a held RST: slot rebuilt before the RST");
+          rst_held[12] = 1'b0;
+        end
+      join
+      check(done_cycle - open_start > 400, "OPEN behind a held RST ended before the RST");
+    end
+    expect_trace('{"rst", "build syn", "open", "hev 1"}, 12, "OPEN behind a held RST");
+    check(trace.size() == 4 && trace[0].data == 32'd1, "OPEN behind a held RST: RST slot");
+    trace.delete();
+
+
+    // A RST owed from SYN-SENT has no slot left after the close, so OPEN does
+    // not wait for it
+    command(`MTOE_CMD_INSERT, 21, 0, `MTOE_REFUSE_NONE, "insert with a RST that cannot leave");
+    trace.delete();
+    rst_owed[21] = 1'b1;
+    command(`MTOE_CMD_OPEN, 21, 32'hD00, `MTOE_REFUSE_NONE, "OPEN with a RST that cannot leave");
+    expect_trace('{"build syn", "open", "hev 1"}, 21, "OPEN with a RST that cannot leave");
+    rst_owed[21] = 1'b0;
+    trace.delete();
+
     set_state(25, `MTOE_ST_SYN_SENT);
     command(`MTOE_CMD_BUILD, 25, 0, `MTOE_REFUSE_STATE, "build not closed");
     set_state(25, `MTOE_ST_CLOSED);

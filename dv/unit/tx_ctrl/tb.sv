@@ -135,6 +135,7 @@ module tb;
   logic [SESSION_W-1:0] txs_session;
   logic [`MTOE_STX_W-1:0] txs_kind;
   logic arb_hold;
+  logic [SESSIONS-1:0] rst_owed;
 
   // Published state driven by the testbench
   logic [`MTOE_STATE_W-1:0] st_state[SESSIONS];
@@ -257,7 +258,8 @@ module tb;
       .txs_valid     (txs_valid),
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
-      .arb_hold      (arb_hold)
+      .arb_hold      (arb_hold),
+      .rst_owed      (rst_owed)
   );
 
   mtoe_tx_frame #(
@@ -1277,9 +1279,10 @@ module tb;
   endtask
 
   // A RST owed by a CLOSED session with neither slot ready waits for the
-  // SYN-slot rebuild and leaves without the SYN options. One still owed
-  // when the session opens again belongs to the old connection and is
-  // dropped, so the new connection sends its SYN and nothing else.
+  // SYN-slot rebuild and leaves without the SYN options. One that never
+  // gets a slot (owed in SYN-SENT when the session closed) is dropped when
+  // the session opens again, so the new connection sends its SYN and
+  // nothing else.
   task automatic rst_without_slot(int s, string what);
     bytes_t exp;
     Frame f;
@@ -1315,6 +1318,75 @@ module tb;
     if (rx_q.size() != 0) error($sformatf("%s: %0d frames after the SYN", what, rx_q.size()));
     rx_q.delete();
     synack_ready[s] = 1'b1;
+  endtask
+
+  // rst_owed of a session stays high from the RST request until the RST
+  // leaves whole, across a cut by an order and the resend, and falls soon
+  // after
+  bit owed_watch = 0;
+  int owed_session = 0;
+  longint owed_cycle[$];
+  bit owed_value[$];
+
+  always @(posedge clk) begin
+    if (owed_watch) begin
+      owed_cycle.push_back(cycle);
+      owed_value.push_back(rst_owed[owed_session]);
+    end
+  end
+
+  task automatic rst_owed_cut(int s, int o, int t, string what);
+    bytes_t exp_r;
+    bytes_t exp_o;
+    Frame fr;
+    Frame fo;
+    logic [31:0] rst_seq = 32'h0DD5_1000 + 32'(s);
+    longint start;
+    longint sent;
+
+    st_state[s] = `MTOE_ST_CLOSED;
+    owed_session = s;
+    owed_cycle.delete();
+    owed_value.delete();
+    exp_r = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+    ctl(s, `MTOE_CTL_RST, rst_seq);
+    start = cycle;
+    owed_watch = 1;
+    while (!(tvalid && tready)) @(negedge clk);
+    @(negedge clk);
+    launch_order(o, t, 0, int'(cycle));
+    exp_o = expect_order(o, t, m_snd_nxt[o], ord_pay);
+    get_frame(fr);
+    compare_cut(fr, exp_r, {what, " cut RST"});
+    get_frame(fo);
+    compare(fo, exp_o, {what, " order"});
+    b_valid[o] = 1;
+    b_seq[o]   = m_snd_nxt[o];
+    b_type[o]  = t;
+    b_pay[o]   = ord_pay;
+    m_snd_nxt[o] += ord_pay.size();
+    m_ip_id[o]++;
+    exp_r = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+    get_frame(fr);
+    compare(fr, exp_r, {what, " RST resent"});
+    apply_ctl(s, `MTOE_CTL_RST);
+    sent = fr.last_cycle;
+    tick(10);
+    owed_watch = 0;
+
+    foreach (owed_cycle[i]) begin
+      if (owed_cycle[i] >= start && owed_cycle[i] <= sent && !owed_value[i]) begin
+        error($sformatf("%s: rst_owed low in cycle %0d, RST sent whole in %0d", what,
+                        owed_cycle[i], sent));
+        break;
+      end
+      if (owed_cycle[i] >= sent + 3 && owed_value[i]) begin
+        error($sformatf("%s: rst_owed high in cycle %0d, RST sent whole in %0d", what,
+                        owed_cycle[i], sent));
+        break;
+      end
+    end
+    st_state[s] = `MTOE_ST_ESTABLISHED;
   endtask
 
   // Reset while an order of session c is on the wire, then OPEN and an
@@ -1522,6 +1594,7 @@ module tb;
     mac_mode = MODE_FULL;
     reopen_under_rst(3, 0, "reopen under a RST");
     rst_without_slot(3, "RST without a built slot");
+    rst_owed_cut(1, 2, 1, "RST owed across a cut");
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin
       mac_mode = mode;

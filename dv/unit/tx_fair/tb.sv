@@ -368,7 +368,8 @@ module tb;
       .txs_valid     (txs_valid),
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
-      .arb_hold      (arb_hold)
+      .arb_hold      (arb_hold),
+      .rst_owed      ()
   );
 
   mtoe_tx_frame #(
