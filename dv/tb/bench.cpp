@@ -160,6 +160,7 @@ void Bench::reset(int cycles) {
     expected_rst[s].clear();
     fast_owed[s] = false;
     close_published[s] = 0;
+    una_history_[s].clear();
   }
   orders.clear();
   order_frame_ = -1;
@@ -216,6 +217,9 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
   if (out.session >= 0 && model.sessions[out.session].snd_una != una_before[out.session]) {
     old_snd_una_[out.session] = una_before[out.session];
     snd_una_moved_[out.session] = entered.last_cycle;
+    auto& history = una_history_[out.session];
+    history.push_back({entered.last_cycle, una_before[out.session]});
+    if (history.size() > 16) history.pop_front();
   }
   if (out.reset) expected_exceptions[reg::kExcPeerRst]++;
   if (out.owed & kOweRst) expected_rst[out.session].push_back(out.rst_seq);
@@ -611,13 +615,21 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
         }
     }
     // A retransmission decided just before an ACK moved SND.UNA can still send the segment that
-    // ACK covered. Its bytes were checked above.
+    // ACK covered. Several ACKs may have entered since the decision, some of them while the frame
+    // was on the wire, so the segment must only have been unacknowledged before one of them.
     uint32_t end = f.seq + (uint32_t)f.payload.size();
-    if (!match && seq_le(end, m.snd_una) && seq_ge(f.seq, old_snd_una_[s]) &&
-        cycle_of_frame <= snd_una_moved_[s] + kStaleRetransmitCycles) {
+    bool recently_covered = false;
+    for (auto& [entered, before] : una_history_[s])
+      if (cycle_of_frame <= entered + kStaleRetransmitCycles && seq_ge(f.seq, before)) recently_covered = true;
+    if (!match && seq_le(end, m.snd_una) && recently_covered) {
       stale_retransmissions++;
       note("session %d: retransmission of SEQ %u acknowledged %lld cycles before its first beat", s, f.seq,
            (long long)(cycle_of_frame - snd_una_moved_[s]));
+      for (size_t i = 0; i < f.payload.size(); i++)
+        if (m.committed_at(f.seq + (uint32_t)i) != f.payload[i]) {
+          fail("session %d: retransmitted byte at SEQ %u differs from the committed stream", s, f.seq + (uint32_t)i);
+          break;
+        }
       return;
     }
     if (!match) {

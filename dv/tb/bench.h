@@ -198,6 +198,8 @@ class Bench {
   uint32_t last_tsval_[model::kSessions] = {};
   uint32_t old_snd_una_[model::kSessions] = {};
   uint64_t snd_una_moved_[model::kSessions] = {};
+  // Recent advances of SND.UNA: the cycle the ACK entered and SND.UNA before it
+  std::deque<std::pair<uint64_t, uint32_t>> una_history_[model::kSessions];
 };
 
 using TestFunction = std::function<void(Bench&)>;

@@ -410,7 +410,417 @@ static void counter_census(Bench& bench) {
 }
 
 namespace {
+
+struct Record {
+  int code, session, aux;
+  uint32_t data;
+  bool operator==(const Record& o) const {
+    return code == o.code && session == o.session && aux == o.aux && data == o.data;
+  }
+};
+
+std::vector<Record> records_since(Bench& bench, size_t from) {
+  std::vector<Record> got;
+  for (size_t i = from; i < bench.host.exceptions.size(); i++) {
+    const Host::Exception& e = bench.host.exceptions[i];
+    got.push_back({e.code(), e.session(), e.aux(), e.data()});
+  }
+  return got;
+}
+
+// Takes a record the model expected out of the end-of-test tally, because the engine dropped it
+void forget_record(Bench& bench, const Record& r) {
+  bench.expected_exceptions[r.code]--;
+  if (r.code != reg::kExcLateStrobe) return;
+  auto it = bench.expected_late_records.find({r.session, r.aux, r.data});
+  if (it != bench.expected_late_records.end()) bench.expected_late_records.erase(it);
+}
+
+}  // namespace
+
+// The exception stream held off while every source raises records of its own kinds. The first
+// 138 raised must come out in order once the host takes records again, the rest are counted, and
+// no source waits: orders, peer data and a peer RST are handled while the queues are full.
+static void exc_hold_mix(Bench& bench) {
+  bring_up(bench, {0, 1, 2, 3});
+  bench.expect_warning("Connection reset");
+  bench.settle(200);
+  size_t mark = bench.host.exceptions.size();
+  bench.host.exc_ready_permille = 0;
+
+  // One record per step, each raised well after the one before
+  std::vector<Record> raised;
+  uint32_t isn = 0x5eed0000u;
+  auto step = [&](int k) {
+    switch (k % 5) {
+      case 0: {
+        bench.host.write(reg::kSession, 0);
+        bench.host.write(reg::kIsn, ++isn);
+        bench.command(0, reg::kCmdOpen);
+        raised.push_back({reg::kExcCmdRefused, 0, reg::kCmdOpen << 4 | reg::kRefuseState, isn});
+        break;
+      }
+      case 1: {
+        Strategy::Order order = make_order(bench, 1, 3, 2);
+        order.extra_commit_offset = 5;
+        const Bench::PendingOrder& o = run_order(bench, order, 20);
+        raised.push_back({reg::kExcLateStrobe, 1, 0, o.seq});
+        break;
+      }
+      case 2: {
+        const Bench::PendingOrder& o = run_order(bench, make_order(bench, 2, 1, -1), 20);
+        raised.push_back({reg::kExcDeadline, 2, 0, o.seq});
+        break;
+      }
+      case 3: {
+        Strategy::Order order = make_order(bench, 1, 0, -1);
+        order.beats = 5;
+        run_order(bench, order, 20);
+        raised.push_back({reg::kExcOrderLength, 1, 0, 5});
+        break;
+      }
+      default: {
+        Strategy::Order order = make_order(bench, 3, 0, 2);
+        uint8_t mask = (uint8_t)(1 + k % 255);
+        order.late.push_back({8, 2, mask, 0x1122334455667788ull});
+        run_order(bench, order, 20);
+        raised.push_back({reg::kExcLateStrobe, 3, 2, late_field_data(2, mask)});
+        break;
+      }
+    }
+  };
+  const int steps = 150;
+  for (int k = 0; k < steps; k++) step(k);
+
+  // Sources keep going with both queues full
+  const Bench::PendingOrder& held_order = run_order(bench, make_order(bench, 0, 0, 3));
+  if (held_order.predicted.result != kSent)
+    bench.fail("order with the exception stream held ended %s", result_name(held_order.predicted.result));
+  bench.peer.send_data(0, random_bytes(bench, 200), 100);
+  uint32_t rst_seq = bench.peer.session(3).snd_nxt;
+  bench.peer.send_frame(3, bench.peer.make_segment(3, kRst, {}));
+  bench.peer.session(3).state = Peer::kClosed;
+  bench.settle(200);
+  raised.push_back({reg::kExcStateChange, 3, kEstablished << 4 | kClosed, 0});
+  raised.push_back({reg::kExcPeerRst, 3, 0, rst_seq});
+  for (int s : {0, 3}) bench.check_session(s, "exception stream held");
+  if (bench.host.exceptions.size() != mark) bench.fail("a record came out while m_exc_tready was low");
+
+  uint32_t dropped = bench.host.read(reg::kExcDropped);
+  uint32_t dropped_again = bench.host.read(reg::kExcDropped);
+  bench.host.exc_ready_permille = 1000;
+  bench.run(400);
+  std::vector<Record> got = records_since(bench, mark);
+  const size_t capacity = 138;
+  printf("%zu records raised while held, %zu delivered after release, EXC_DROPPED %u\n", raised.size(), got.size(),
+         dropped);
+  if (dropped_again != dropped) bench.fail("EXC_DROPPED read %u, then %u", dropped, dropped_again);
+  if (got.size() != capacity) bench.fail("%zu records held, the queues hold %zu", got.size(), capacity);
+  if (dropped != raised.size() - capacity)
+    bench.fail("EXC_DROPPED %u, expected %zu of %zu raised", dropped, raised.size() - capacity, raised.size());
+  for (size_t i = 0; i < std::min(got.size(), raised.size()); i++)
+    if (!(got[i] == raised[i])) {
+      bench.fail("record %zu after release: code %d session %d aux 0x%04x data 0x%08x, raised %zuth was code %d "
+                 "session %d aux 0x%04x data 0x%08x",
+                 i, got[i].code, got[i].session, got[i].aux, got[i].data, i, raised[i].code, raised[i].session,
+                 raised[i].aux, raised[i].data);
+      break;
+    }
+  for (size_t i = std::min(capacity, raised.size()); i < raised.size(); i++) forget_record(bench, raised[i]);
+
+  // Records flow again, and the count stays until reset
+  raised.clear();
+  size_t again = bench.host.exceptions.size();
+  for (int k = 0; k < 4; k++) step(k);
+  bench.run(200);
+  std::vector<Record> after = records_since(bench, again);
+  if (after.size() != raised.size() || !std::equal(after.begin(), after.end(), raised.begin()))
+    bench.fail("%zu records after the release, expected the %zu raised", after.size(), raised.size());
+  if (bench.host.read(reg::kExcDropped) != dropped)
+    bench.fail("EXC_DROPPED changed to %u with the stream open", bench.host.read(reg::kExcDropped));
+  for (int s = 0; s < 4; s++) bench.check_session(s, "after the release");
+
+  bench.finish();
+}
+
+// Two records raised at once into the last free entry of the held queues: exactly one is kept
+// and one is counted. A refused command's CMD_REFUSED and a refused order's LATE_STROBE are raised
+// at offsets that sweep across each other, so in some rounds they come in one cycle.
+static void exc_hold_tie(Bench& bench) {
+  const size_t capacity = 138;
+  const int filled = (int)capacity - 1;
+  std::vector<char> kept;
+  for (int delay = 0; delay < 24; delay++) {
+    bench.reset(4);
+    bench.host.exc_ready_permille = 0;
+    size_t from = bench.host.exceptions.size();
+    for (int k = 0; k < filled; k++) bench.command(k % kSessions, 0xf);
+    bench.host.write(reg::kSession, 5);
+
+    // The command is written first and the order starts `delay` cycles later, then commits
+    Strategy::Order order = make_order(bench, 7, 0, 1);
+    order.delay = delay;
+    Host::Access write{true, reg::kCommand, 0xe};
+    bench.host.issue(&write);
+    bench.strategy.queue(order);
+    bench.run_until([&] { return write.done && bench.strategy.idle(); }, 400, "command and refused order");
+    bench.run(100);
+    uint32_t status = bench.host.read(reg::kCmdStatus);
+    if (reg::status_refuse(status) != reg::kRefuseOpcode)
+      bench.fail("delay %d: CMD_STATUS 0x%08x after opcode 14", delay, status);
+    uint32_t lost = bench.host.read(reg::kExcDropped);
+    bench.host.exc_ready_permille = 1000;
+    bench.run(300);
+    std::vector<Record> out = records_since(bench, from);
+    int commands = 0, late = 0;
+    for (const Record& r : out) (r.code == reg::kExcCmdRefused ? commands : late) += 1;
+    bool cmd_kept = commands == filled + 1 && late == 0;
+    bool late_kept = commands == filled && late == 1;
+    if (lost != 1 || out.size() != capacity || !(cmd_kept || late_kept))
+      bench.fail("delay %d: %zu records out (%d CMD_REFUSED, %d LATE_STROBE), EXC_DROPPED %u, expected %zu and 1",
+                 delay, out.size(), commands, late, lost, capacity);
+    kept.push_back(late_kept ? 'L' : cmd_kept ? 'C' : '?');
+
+    // The raw command is not in the bench's tally, the refused order's LATE_STROBE is
+    if (cmd_kept) {
+      bench.expected_exceptions[reg::kExcCmdRefused]++;
+      forget_record(bench, {reg::kExcLateStrobe, 7, 0, bench.orders.back().result_seq});
+    }
+  }
+  std::string pattern(kept.begin(), kept.end());
+  printf("kept record by start delay of the refused order after the command: %s\n", pattern.c_str());
+  // A later order can only move its record later, so the kept record changes at most once
+  size_t changes = 0;
+  for (size_t i = 1; i < pattern.size(); i++) changes += pattern[i] != pattern[i - 1];
+  if (changes > 1) bench.fail("the kept record changes %zu times across the sweep", changes);
+
+  // The engine still carries a connection afterwards
+  bring_up(bench, {0});
+  run_order(bench, make_order(bench, 0, 0, 3));
+  bench.finish();
+}
+
+namespace {
+
+// Hostile segments a blind attacker can aim at a session
+enum Attack { kRstInWindow, kRstOutside, kSynInWindow, kSynOutside, kDataOutside, kDataAhead, kDataBadAck, kOldAck,
+              kStaleTs, kAttacks };
+
+const char* attack_name(int a) {
+  static const char* names[] = {"RST in window",   "RST outside",  "SYN in window", "SYN outside", "data outside",
+                                "data ahead",      "data bad ACK", "old ACK",       "stale TSval"};
+  return names[a];
+}
+
+bool draws_challenge(int a) { return a == kRstInWindow || a == kSynInWindow || a == kOldAck; }
+
+}  // namespace
+
+// RFC 5961 sections 3 to 5 at line rate: blind RSTs, SYNs and data with in-window and
+// out-of-window numbers on all 32 sessions, mixed with the peers' own data and a stream of orders.
+// Challenge ACKs share one CHACK budget across sessions, and legitimate traffic keeps its figures.
+static void hostile_flood(Bench& bench) {
+  bench.chack = 12;
+  bench.reset(8);
+  bench.configure_global();
+  for (int s = 0; s < kSessions; s++) bench.open_session(s, bench.default_setup(s));
+  bench.settle(100);
+  for (const char* warning : {"Connection reset", "Previous segment", "Out-Of-Order", "Dup ACK", "retransmission",
+                              "ACKed segment that wasn't captured", "Spurious", "Window update", "Keep-Alive",
+                              "Unseen segment", "reused ports", "out-of-order segment"})
+    bench.expect_warning(warning);
+  for (int s = 0; s < kSessions; s++) bench.peer.send_ack(s);
+  bench.settle(200);
+
+  // First payload byte to the strategy, for the peers' own segments only
+  Measure& latency = bench.measure("rx_first_byte_cycles", 4);
+  std::map<int, std::deque<uint64_t>> entered;
+  bench.mac_rx.on_beat = [&](const MacRx::RxFrame& frame, int beat, uint64_t cycle) {
+    if (frame.tag != 2) return;
+    Frame f;
+    if (!parse_frame(frame.bytes, f).empty() || f.payload.empty()) return;
+    if (beat != (int)(f.header_bytes / 8)) return;
+    for (int s = 0; s < kSessions; s++)
+      if (bench.model.sessions[s].cfg.local_port == f.dst_port) entered[s].push_back(cycle);
+  };
+  bench.strategy.on_data_beat = [&](int s, uint64_t cycle, int) {
+    if (bench.strategy.open_first[s] != cycle) return;
+    if (entered[s].empty()) {
+      bench.fail("session %d: strategy data beat with no peer segment entered", s);
+      return;
+    }
+    latency.add((int64_t)(cycle - entered[s].front()));
+    entered[s].pop_front();
+  };
+
+  // MAC transmit activity per cycle, to find the orders that started on an idle link
+  std::vector<uint8_t> tx_valid;
+  bench.after_eval = [&]() {
+    if (tx_valid.size() <= bench.cycle) tx_valid.resize(bench.cycle + 1, 0);
+    tx_valid[bench.cycle] = bench.top->m_mac_tx_tvalid;
+  };
+
+  auto send_legit = [&](int s, size_t size) {
+    Peer::Session& p = bench.peer.session(s);
+    Bytes chunk = random_bytes(bench, size);
+    Frame f = bench.peer.make_segment(s, kAck | kPsh, chunk);
+    p.sent[p.snd_nxt] = chunk;
+    p.sent_stream.insert(p.sent_stream.end(), chunk.begin(), chunk.end());
+    p.snd_nxt += (uint32_t)size;
+    bench.mac_rx.send(build_frame(f), false, 14, 2);
+  };
+  int attacks[kAttacks] = {};
+  auto send_attack = [&](int s, int a) {
+    Peer::Session& p = bench.peer.session(s);
+    const SessionModel& m = bench.model.sessions[s];
+    uint32_t near = 1 + bench.rng() % 2000;
+    uint32_t far = 0x40000000u + bench.rng() % 0x10000000u;
+    Frame f;
+    switch (a) {
+      case kRstInWindow: f = bench.peer.make_segment_at(s, p.snd_nxt + near, kRst, {}); break;
+      case kRstOutside: f = bench.peer.make_segment_at(s, p.snd_nxt + far, kRst, {}); break;
+      case kSynInWindow: f = bench.peer.make_segment_at(s, p.snd_nxt + near, kSyn, {}); break;
+      case kSynOutside: f = bench.peer.make_segment_at(s, p.snd_nxt - far, kSyn, {}); break;
+      case kDataOutside: f = bench.peer.make_segment_at(s, p.snd_nxt + far, kAck | kPsh, random_bytes(bench, 6)); break;
+      case kDataAhead: f = bench.peer.make_segment_at(s, p.snd_nxt + near, kAck | kPsh, random_bytes(bench, 6)); break;
+      case kDataBadAck:
+        f = bench.peer.make_segment_at(s, p.snd_nxt + near, kAck | kPsh, random_bytes(bench, 6));
+        f.ack = m.snd_nxt + far;
+        break;
+      case kOldAck:
+        f = bench.peer.make_segment(s, kAck, {});
+        f.ack = m.snd_una - m.max_snd_wnd - near;
+        break;
+      default:
+        f = bench.peer.make_segment(s, kAck, {});
+        f.options.tsval = m.ts_recent - near;
+        break;
+    }
+    attacks[a]++;
+    bench.peer.send_frame(s, f, 14);
+  };
+
+  // The flood: one frame per session per round, half of them hostile. The first round puts a
+  // challenge on 16 different sessions, more than CHACK, so the budget runs out on distinct sessions.
+  const int rounds = 24;
+  const uint64_t ts_cycles = bench.ts_div * bench.tick_cycles;
+  bench.run_until([&] { uint32_t phase = ts_now(bench) % 1000; return phase >= 20 && phase < 150; }, 1100 * ts_cycles,
+                  "start of a block of 1,000 TSval ticks");
+  uint32_t block = ts_now(bench) / 1000;
+  uint64_t challenge_before = bench.counter(reg::kTxKindBase + 4u * kChallenge);
+  size_t index_before = bench.orders.size();
+
+  // Orders on sessions 0 to 29 while the flood runs
+  const int order_count = 80;
+  for (int k = 0; k < order_count; k++) {
+    Strategy::Order order = make_order(bench, (int)(bench.rng() % 30), (int)(bench.rng() % 4), 3);
+    order.delay = 120 + (int)(bench.rng() % 120);
+    bench.strategy.queue(order);
+  }
+
+  int challenges = 0;
+  for (int round = 0; round < rounds; round++) {
+    for (int s = 0; s < kSessions; s++) {
+      if (s >= 30 && round > rounds / 2) continue;
+      if (s >= 30 && round == rounds / 2) {
+        bench.peer.send_frame(s, bench.peer.make_segment(s, kRst, {}), 14);
+        bench.peer.session(s).state = Peer::kClosed;
+        continue;
+      }
+      bool hostile = round == 0 ? s % 2 == 1 : (bench.rng() % 2) == 0;
+      if (!hostile) {
+        send_legit(s, 1 + bench.rng() % 8);
+        continue;
+      }
+      int a = round == 0 ? (s / 2 % 3 == 0 ? kRstInWindow : s / 2 % 3 == 1 ? kSynInWindow : kOldAck)
+                         : (int)(bench.rng() % kAttacks);
+      challenges += draws_challenge(a);
+      send_attack(s, a);
+    }
+  }
+
+  // RX_FRAMES polled throughout: a frame counted in the cycle of a read must show in the next one
+  uint32_t last_count = bench.counter(reg::kRxFramesLo);
+  int polls = 0;
+  while (!bench.mac_rx.idle()) {
+    uint32_t now = bench.counter(reg::kRxFramesLo);
+    if (now < last_count) bench.fail("RX_FRAMES_LO went back from %u to %u", last_count, now);
+    last_count = now;
+    polls++;
+  }
+  uint32_t block_end = ts_now(bench) / 1000;
+  bench.run_until([&] { return bench.strategy.idle(); }, 40000, "orders to finish");
+  bench.settle(400);
+  uint64_t challenge_frames = bench.counter(reg::kTxKindBase + 4u * kChallenge) - challenge_before;
+  printf("flood: %d rounds, %d challenge triggers, %llu challenge ACKs, CHACK %u, %d RX_FRAMES polls\n", rounds,
+         challenges, (unsigned long long)challenge_frames, bench.chack, polls);
+  for (int a = 0; a < kAttacks; a++) printf("  %-14s %d\n", attack_name(a), attacks[a]);
+  if (block_end != block) bench.fail("the flood crossed into the next block of 1,000 TSval ticks");
+  if (challenge_frames != std::min<uint64_t>((uint64_t)challenges, bench.chack))
+    bench.fail("%llu challenge ACKs for %d challenges in one block, CHACK %u", (unsigned long long)challenge_frames,
+               challenges, bench.chack);
+
+  // Every order SENT, every legitimate byte good, no frame lost by the parser
+  int sent = 0;
+  for (size_t i = index_before; i < bench.orders.size(); i++)
+    sent += bench.orders[i].predicted_valid && bench.orders[i].predicted.result == kSent;
+  if (sent != order_count) bench.fail("%d of %d orders SENT during the flood", sent, order_count);
+  int64_t idle_start = 0, busy_start = 0;
+  for (size_t i = index_before; i < bench.orders.size(); i++) {
+    const Bench::PendingOrder& o = bench.orders[i];
+    uint64_t t = o.run.start_cycle;
+    int64_t wire = (int64_t)(o.first_valid - t);
+    if (t + 1 < tx_valid.size() && !tx_valid[t] && !tx_valid[t + 1]) {
+      bench.measure("start_to_wire_idle_cycles", 2).add(wire);
+      idle_start++;
+    } else {
+      busy_start = std::max(busy_start, wire);
+    }
+  }
+  printf("orders: %lld started on an idle link, worst start to wire behind a frame %lld cycles\n",
+         (long long)idle_start, (long long)busy_start);
+  for (int reason = 1; reason <= kDropNoSession; reason++)
+    if (bench.model.drop_counts[reason]) bench.fail("model drops %s frames, the flood sends none", drop_name(reason));
+  check_drop_counters(bench, "flood");
+  for (int s = 0; s < 30; s++) {
+    const Peer::Session& p = bench.peer.session(s);
+    if (bench.strategy.good_stream[s] != p.sent_stream)
+      bench.fail("session %d: %zu good bytes of the %zu the peer sent", s, bench.strategy.good_stream[s].size(),
+                 p.sent_stream.size());
+  }
+  for (int s = 0; s < kSessions; s++)
+    if (!entered[s].empty()) bench.fail("session %d: %zu peer segments never reached the strategy", s, entered[s].size());
+
+  // A later block answers challenges below the limit in full, one per session
+  bench.run_until([&] { return ts_now(bench) / 1000 != block_end; }, 1100 * bench.ts_div * bench.tick_cycles,
+                  "next block");
+  align_ts_block(bench);
+  challenge_before = bench.counter(reg::kTxKindBase + 4u * kChallenge);
+  const int spread = 8;
+  for (int s = 0; s < spread; s++) {
+    send_attack(s * 3, kRstInWindow);
+    bench.run(100);
+  }
+  bench.settle(300);
+  challenge_frames = bench.counter(reg::kTxKindBase + 4u * kChallenge) - challenge_before;
+  printf("next block: %llu challenge ACKs for %d in-window RSTs on %d sessions\n",
+         (unsigned long long)challenge_frames, spread, spread);
+  if (challenge_frames != (uint64_t)spread)
+    bench.fail("%llu challenge ACKs for %d RSTs under the limit", (unsigned long long)challenge_frames, spread);
+
+  bench.mac_rx.on_beat = nullptr;
+  bench.strategy.on_data_beat = nullptr;
+  bench.after_eval = nullptr;
+  bench.finish();
+}
+
+namespace {
 struct Register {
-  Register() { register_test("counter_census", counter_census); }
+  Register() {
+    register_test("counter_census", counter_census);
+    register_test("exc_hold_mix", exc_hold_mix);
+    register_test("exc_hold_tie", exc_hold_tie);
+    register_test("hostile_flood", hostile_flood);
+  }
 } registration;
 }  // namespace
