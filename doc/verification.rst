@@ -177,9 +177,12 @@ Assumptions where the specification is open
   with a lookup entry as STATE, with no reply.
 * A retransmission is decided on the SND.UNA of its request, so it may
   still send a segment that an ACK covered just before its first beat.
-  The testbench accepts that for a segment that was the first
-  unacknowledged one before the latest ACK, when the frame starts at most
-  1,000 cycles after that ACK entered, and compares its bytes as usual.
+  The testbench accepts that for a segment that was not yet acknowledged
+  before one of the session's last 16 ACKs, when the frame starts at most
+  1,000 cycles after that ACK entered, and compares its bytes with the
+  committed stream. Several ACKs can enter between the decision and the
+  end of the frame (``hostile_flood`` seed 3 has one 33 cycles before the
+  first beat and one during the frame).
 * A retransmission granted before a received segment closes its session
   is sent whole, as for a peer RST while a retransmission is sent. The
   model keeps the segments that the session held at the close, and the
@@ -668,6 +671,43 @@ testbench or test, or a failed build) is an error whatever it expects.
        With the stream held off, of 160 records the earliest 138 or more
        are delivered in order after release, and the rest are the newest
        and counted in ``EXC_DROPPED``.
+   * - ``counter_census``
+     - One run that gives every drop reason (15 malformed frames and eight
+       hostile segments), every order result, every frame kind and a
+       RETRY_LIMIT record. Each ``DROP`` counter must equal the model's
+       count, ``RESULT`` the model's predicted results, ``TX_KIND`` the
+       frames sorted on the wire (exactly three DUPACK and two CHALLENGE,
+       and PROBE as the pure ACKs one below SND.UNA), ``RX_FRAMES``,
+       ``TX_FRAMES`` and ``RX_DELIVERED`` what crossed the ports and what
+       the model delivered, and every kind must occur. A second read of
+       each counter returns the same value, and the STATE_CHANGE records
+       follow the model's states.
+   * - ``exc_hold_mix``
+     - The stream held off while CMD_REFUSED, LATE_STROBE (commit and late
+       field), DEADLINE and ORDER_LENGTH records are raised one at a time,
+       152 in all with a peer RST last. Exactly the first 138 must come
+       out in order with their fields, ``EXC_DROPPED`` must read 14 twice,
+       and an order, peer data and the RST must be handled while the
+       queues are full. Records raised after the release come out and the
+       count stays.
+   * - ``exc_hold_tie``
+     - 137 records held, then a refused command and a refused order whose
+       commit raises LATE_STROBE, with the order started 0 to 23 cycles
+       after the command write. Exactly one of the two must be kept and
+       ``EXC_DROPPED`` must read 1 in every round, and the kept record may
+       change only once across the sweep.
+   * - ``hostile_flood``
+     - All 32 sessions established, CHACK 12. Within one block of 1,000
+       TSval ticks, 24 rounds of one frame per session at 10 Gb/s spacing,
+       half of them blind RSTs, SYNs and data with in-window and
+       out-of-window numbers, ACKs beyond SND.NXT or below SND.UNA -
+       MAX.SND.WND, and stale TSvals, while 80 orders run and two sessions
+       are closed by exact RSTs. Exactly 12 challenge ACKs must go out
+       for the 143 challenged segments of all sessions, and 8 for 8 RSTs
+       on 8 sessions in the next block. Every order must be SENT, every
+       byte the peers sent must be good, every state and drop counter must
+       match the model, ``RX_FRAMES_LO`` polled throughout never goes
+       back, and the receive latency and start-to-wire targets must hold.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -1157,6 +1197,27 @@ Measured targets
      - ``host_misc``
      - Records delivered after release and EXC_DROPPED, of 160 raised.
      - 138 held, 22 dropped
+   * - Exception queues, mixed records
+     - the first 138 held
+     - ``exc_hold_mix``
+     - Records delivered after release against the order raised.
+     - 138 held, 14 dropped of 152
+   * - Receive latency under attack
+     - 4 cycles
+     - ``hostile_flood``
+     - As ``rx_latency``, for every peer segment during the flood.
+     - 3 (349 segments)
+   * - Start to wire under attack
+     - 2 cycles
+     - ``hostile_flood``
+     - Orders started with ``m_mac_tx_tvalid`` low in t and t+1.
+     - 2 (14 orders), up to 16 behind a frame
+   * - Challenge ACKs across sessions
+     - CHACK (12) per block
+     - ``hostile_flood``
+     - Challenge ACKs for challenged segments on all 32 sessions, and for
+       8 RSTs on 8 sessions in the next block.
+     - 12 of 143, 8 of 8
    * - Reclaim
      - none given
      - ``page_limits``
@@ -1322,7 +1383,8 @@ fuzz seed of the list. ``make coverage`` meets both line and branch
 targets and hits all 99 cover points (see Coverage results above).
 
 These are not yet checked at the top level: a carry into the high half of
-a 64-bit counter, a SESSION refusal (the register cannot hold a session
+a 64-bit counter, the 32-bit counters and ``EXC_DROPPED`` sticking at
+0xFFFFFFFF, a SESSION refusal (the register cannot hold a session
 number above 31), window-probe backoff when the peer answers the probes,
 and the reclaim and list-return latencies, which the specification does
 not bound.
