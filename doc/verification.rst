@@ -673,8 +673,9 @@ testbench or test, or a failed build) is an error whatever it expects.
        and counted in ``EXC_DROPPED``.
    * - ``counter_census``
      - One run that gives every drop reason (15 malformed frames and eight
-       hostile segments), every order result, every frame kind and a
-       RETRY_LIMIT record. Each ``DROP`` counter must equal the model's
+       hostile segments), every order result, every frame kind, a refused
+       command and a RETRY_LIMIT record, so every exception code but
+       TEMPLATE is raised. Each ``DROP`` counter must equal the model's
        count, ``RESULT`` the model's predicted results, ``TX_KIND`` the
        frames sorted on the wire (exactly three DUPACK and two CHALLENGE,
        and PROBE as the pure ACKs one below SND.UNA), ``RX_FRAMES``,

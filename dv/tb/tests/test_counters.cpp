@@ -120,9 +120,10 @@ static void counter_census(Bench& bench) {
   size_t exc_mark = bench.host.exceptions.size();
   watch_states(bench, watch);
 
-  // Session 2 has a lookup entry but stays CLOSED
+  // Session 2 has a lookup entry but stays CLOSED, and OPEN is refused on an open session
   bench.configure_session(2, bench.default_setup(2));
   bench.command(2, reg::kCmdInsert);
+  bench.command(1, reg::kCmdOpen);
 
   // Order results on session 0
   run_order(bench, make_order(bench, 0, 0, 3));
@@ -406,6 +407,11 @@ static void counter_census(Bench& bench) {
 
   bench.before_edge = nullptr;
   check_state_records(bench, watch, exc_mark);
+  std::set<int> codes;
+  for (size_t i = exc_mark; i < bench.host.exceptions.size(); i++) codes.insert(bench.host.exceptions[i].code());
+  for (int code : {reg::kExcStateChange, reg::kExcPeerRst, reg::kExcRetryLimit, reg::kExcDeadline,
+                   reg::kExcLateStrobe, reg::kExcCmdRefused, reg::kExcOrderLength})
+    if (!codes.count(code)) bench.fail("the run raised no exception record of code %d", code);
   bench.finish();
 }
 
