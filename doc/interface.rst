@@ -858,8 +858,8 @@ Published state
      - ``mtoe_tx_arb``
      - A RST of the session is owed: requested and not yet granted, or
        granted and its frame not yet ended. It is high in the cycle of the
-       ``ctl_*`` request and falls in the cycle after the frame's end. Not
-       registered.
+       ``ctl_*`` request and falls in the cycle after the frame's
+       ``fs_end_valid``, unless the frame was cut. Not registered.
    * - ``frame_busy``
      - ``mtoe_tx_frame``
      - A frame of the session is granted in this cycle or is in flight,
