@@ -128,17 +128,39 @@ and a backed-off interval is about twice the first) rather than predicted
 to the cycle, because SRTT depends on when the peer's ACKs are decided.
 
 The model processes a received frame when its last beat enters the
-engine. The engine decides later, and delivery predicts RCV.NXT from the
-segments still in the session engine. That prediction equals the model's
-RCV.NXT as long as every earlier segment of the session still in flight
-is accepted. The fuzz test therefore sends frames in batches across four
-sessions, often back to back, where a session's mutated frame is the last
-of its batch and may follow one or two valid segments of the same session
-with no gap. Batches are 16 idle cycles apart, longer than a verdict, so
-the model's one-at-a-time view stays exact. Other tests that send
-segments of one session back to back only assert the invariants (good
-bytes are exactly the in-order stream) and the state after the traffic
-settles.
+engine, and it keeps delivery's predicted RCV.NXT beside the session
+state. The rule it follows is the one of the receive path. Delivery
+decides at the header: a segment whose data covers the prediction is sent
+from there, trimmed at the window edge, and the prediction moves to its
+end. Its bytes are good only if the session engine then finds that every
+check passes and that the SEQ it was delivered from equals RCV.NXT. A
+segment that fails, in the parser after its header or in the session
+engine, leaves RCV.NXT where it was and ends with a bad status beat. Its
+verdict sets the prediction back to RCV.NXT unless a younger segment of
+the session is already past its header. That younger segment is then
+delivered from the stale prediction, or not at all, and fails too.
+In-order data that was not delivered from RCV.NXT is dropped as
+OUT_OF_ORDER with a duplicate ACK. For example, A (SEQ 1000, 100 bytes,
+stale TSval) is followed back to back by B (SEQ 1000, 150 bytes). If A's
+verdict reaches delivery before B's header, B goes out from 1000 and is
+good. If B's header comes first, B goes out from 1100 (50 bytes) and is
+bad, RCV.NXT stays 1000, and B's verdict resets the prediction to 1000.
+
+The specification gives no verdict latency, so the fuzz test times the
+verdict of a delivered segment by its status beat. The verdict is taken
+to reach delivery in the cycle of that beat or up to two cycles before
+it. Where that leaves open whether the next header of the session came
+first, and always for a segment that sent no bytes, the model keeps both
+predictions. It takes each frame six cycles after its last beat, when
+the strategy stream shows how many bytes delivery sent for it. A
+segment's delivered range ends in the same place under either
+prediction, so that count tells which one delivery used, and a count
+that fits neither is an error. The fuzz generator can therefore put a
+mutated frame anywhere in a batch (see ``fuzz`` below). Other tests keep
+the simple view, in which every verdict reaches delivery before the next
+header, and those that send segments of one session back to back only
+assert the invariants (good bytes are exactly the in-order stream) and
+the state after the traffic settles.
 
 Delivery decides at header time from a predicted RCV.NXT, and the
 specification gives no verdict latency. When a stale segment is followed
@@ -177,9 +199,20 @@ Assumptions where the specification is open
   with a lookup entry as STATE, with no reply.
 * A retransmission is decided on the SND.UNA of its request, so it may
   still send a segment that an ACK covered just before its first beat.
-  The testbench accepts that for a segment that was the first
-  unacknowledged one before the latest ACK, when the frame starts at most
-  1,000 cycles after that ACK entered, and compares its bytes as usual.
+  The testbench accepts that for a segment that starts at or after
+  SND.UNA as it was before an ACK that entered at most 1,000 cycles
+  before the frame starts, or while it is sent, and compares its bytes as
+  usual. Two ACKs in a row can cover the segment.
+* Delivery may hold back a segment that its flags already fail in a
+  synchronised state (no ACK, SYN or RST), or send it with a bad status.
+  The specification does not say, so the fuzz test accepts either and
+  follows the one the stream shows.
+* After a frame that the parser drops once its header has been seen, the
+  prediction may go back to where that header found it or to RCV.NXT. The
+  specification does not say, so the fuzz model keeps both open.
+* In-order data that was not delivered from RCV.NXT has no drop reason in
+  the specification. The model counts it as OUT_OF_ORDER with a duplicate
+  ACK, as for data beyond RCV.NXT.
 * A retransmission granted before a received segment closes its session
   is sent whole, as for a peer RST while a retransmission is sent. The
   model keeps the segments that the session held at the close, and the
@@ -368,10 +401,16 @@ testbench or test, or a failed build) is an error whatever it expects.
        ethertype, VLAN, IP version, options, length and fragments, other
        protocols, bad data offset and options, out-of-window SEQ, future
        and old ACK, RST in window and exact, SYN, stale timestamps,
-       overlapping and out-of-order data, missing ACK. Four sessions take
-       batches of one to four frames, about half of them back to back, and
-       a mutated frame often follows valid data of its own session with no
-       gap, so the session engine forwards state between them. The session
+       overlapping and out-of-order data, missing ACK. A batch takes one
+       to four of the four sessions, and each of them gets one to three
+       frames, about half of all frames back to back. One or two of a
+       session's frames are mutated, in any position. A frame behind a
+       mutated one starts where the stream would go on or, as the peer's
+       retransmission, at the mutated frame's SEQ, so valid data often
+       arrives right behind a segment that fails and the session engine
+       forwards state between them. The test prints how many headers found
+       two predictions open and how many segments went out from a stale
+       one. The session
        states, the drop counters and the good bytes are compared with the
        model every 250 frames and at the end. Every error line names the
        seed, the frame indices of the batch and the last mutation.

@@ -103,12 +103,16 @@ void MacRx::drive(Vmtoe_top* top, uint64_t cycle) {
 void MacRx::sample(Vmtoe_top* top, uint64_t cycle) {
   if (!driving_ || !top->s_mac_rx_tready) return;
   const RxFrame& frame = queue_.front();
-  if (beat_ == 0) first_cycle_ = cycle;
+  if (beat_ == 0) {
+    first_cycle_ = cycle;
+    beat_cycles_.clear();
+  }
+  beat_cycles_.push_back(cycle);
   if (on_beat) on_beat(frame, beat_, cycle);
   beat_++;
   offset_ += 8;
   if (offset_ >= frame.bytes.size()) {
-    Entered entered{frame, first_cycle_, cycle};
+    Entered entered{frame, first_cycle_, cycle, beat_cycles_};
     queue_.pop_front();
     active_ = false;
     wait_ = 0;
@@ -269,6 +273,7 @@ void Strategy::sample_stream(Vmtoe_top* top, uint64_t cycle) {
                       open_first.count(session) ? open_first[session] : cycle, cycle};
       open_bytes.erase(session);
       open_first.erase(session);
+      if (log_data) data_log.push_back({cycle, session, 0});
       if (segment.good) {
         status_good++;
         Bytes& stream = good_stream[session];
@@ -284,6 +289,7 @@ void Strategy::sample_stream(Vmtoe_top* top, uint64_t cycle) {
       if (bytes.empty() && !open_first.count(session)) open_first[session] = cycle;
       for (int i = 0; i < 8; i++)
         if (keep >> i & 1) bytes.push_back((uint8_t)(data >> (8 * i)));
+      if (log_data) data_log.push_back({cycle, session, __builtin_popcount(keep)});
       if (on_data_beat) on_data_beat(session, cycle, (int)bytes.size());
     }
   }

@@ -69,6 +69,7 @@ class MacRx {
     RxFrame frame;
     uint64_t first_cycle;
     uint64_t last_cycle;
+    std::vector<uint64_t> beat_cycles;
   };
 
   explicit MacRx(Bench& bench) : bench_(bench) {}
@@ -99,6 +100,7 @@ class MacRx {
   int beat_ = 0;
   bool driving_ = false;
   uint64_t first_cycle_ = 0;
+  std::vector<uint64_t> beat_cycles_;
 };
 
 // Strategy: order channel driver and receive stream collector
@@ -188,6 +190,14 @@ class Strategy {
   std::map<int, Bytes> open_bytes;
   std::map<int, uint64_t> open_first;
   uint64_t status_good = 0, status_bad = 0;
+  // Beats as cycle, session and byte count (0 for a status beat), kept while log_data is set
+  struct DataBeat {
+    uint64_t cycle;
+    int session;
+    int bytes;
+  };
+  bool log_data = false;
+  std::deque<DataBeat> data_log;
   uint16_t length_of(int session, int type) const;
   std::function<uint16_t(int, int)> message_length;
 

@@ -116,6 +116,7 @@ void Bench::tick() {
     mac_tx.sample(top.get(), cycle);
     strategy.sample(top.get(), cycle);
     host.sample(top.get(), cycle);
+    take_deferred_rx();
   }
 
   // Simulation time is the cycle number, so checker messages name the cycle
@@ -155,9 +156,12 @@ void Bench::reset(int cycles) {
   }
   strategy.reset_cut();
   strategy.good_stream.clear();
+  strategy.data_log.clear();
+  deferred_rx_.clear();
   model.reset();
   for (int s = 0; s < kSessions; s++) {
     expected_rst[s].clear();
+    una_moves_[s].clear();
     fast_owed[s] = false;
     close_published[s] = 0;
   }
@@ -176,16 +180,39 @@ void Bench::reset(int cycles) {
 void Bench::hook() {
   mac_tx.on_frame = [this](const MacTx::TxFrame& f) { on_tx_frame(f); };
   mac_tx.on_beat = [this](const MacTx::TxFrame& f, int beat) { on_tx_beat(f, beat); };
-  mac_rx.on_frame = [this](const MacRx::Entered& e) { on_rx_frame(e); };
+  mac_rx.on_frame = [this](const MacRx::Entered& e) {
+    bool link_idle = !mac_tx.in_frame() && !top->m_mac_tx_tvalid;
+    if (observe_delivery)
+      deferred_rx_.push_back({e, link_idle});
+    else
+      on_rx_frame(e, link_idle);
+  };
   strategy.on_start = [this](const Strategy::Running& r) { on_order_start(r); };
   strategy.on_finish = [this](const Strategy::Running& r) { on_order_finish(r); };
   strategy.on_result = [this](const Strategy::ResultEvent& e) { on_result(e); };
   strategy.on_segment = [this](const Strategy::Segment& s) { on_segment(s); };
 }
 
-// Receive direction: the model sees each frame when its last beat is taken
+// Receive direction: the model sees each frame when its last beat is taken, or a few cycles
+// later when it reads the delivery off the strategy stream
 
-void Bench::on_rx_frame(const MacRx::Entered& entered) {
+void Bench::take_deferred_rx() {
+  strategy.log_data = observe_delivery;
+  while (!deferred_rx_.empty() && deferred_rx_.front().entered.last_cycle + kDeliveryView <= cycle) {
+    DeferredRx next = deferred_rx_.front();
+    deferred_rx_.pop_front();
+    on_rx_frame(next.entered, next.link_idle);
+  }
+  if (!deferred_rx_.empty()) return;
+  for (int s = 0; s < kSessions; s++)
+    if (good_check_owed_[s]) {
+      good_check_owed_[s] = false;
+      check_good_stream(s);
+    }
+  while (!strategy.data_log.empty() && strategy.data_log.front().cycle + 2000 < cycle) strategy.data_log.pop_front();
+}
+
+void Bench::on_rx_frame(const MacRx::Entered& entered, bool link_idle) {
   rx_frames_offered++;
   // Deliberately broken frames go to their own capture, which is not dissected
   if (entered.frame.tag == 1) {
@@ -202,10 +229,34 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
     una_before[s] = model.sessions[s].snd_una;
     limit_before[s] = model.sessions[s].snd_limit();
   }
-  RxOutcome out = model.receive(entered.frame.bytes, entered.frame.bad);
   // Events are taken in even cycles, so the change lands 8 or 9 cycles after the last beat
   uint64_t last = entered.last_cycle;
   uint64_t published = last + 8 + ((last - reset_end_cycle_) & 1);
+  Arrival arrival;
+  const Bytes& bytes = entered.frame.bytes;
+  size_t header_beat = bytes.size() > 13 && bytes[12] == 0x81 && bytes[13] == 0x00 ? 6 : 5;
+  if (entered.beat_cycles.size() > header_beat) arrival.header_cycle = (int64_t)entered.beat_cycles[header_beat] + 1;
+  const std::deque<Strategy::DataBeat>& log = strategy.data_log;
+  arrival.observed = [&](int s) {
+    int seen = 0;
+    for (const Strategy::DataBeat& beat : log)
+      if (beat.session == s && beat.bytes > 0 && (int64_t)beat.cycle >= arrival.header_cycle) seen += beat.bytes;
+    return seen;
+  };
+  arrival.first_data = [&](int s) {
+    for (const Strategy::DataBeat& beat : log)
+      if (beat.session == s && beat.bytes > 0 && (int64_t)beat.cycle >= arrival.header_cycle) return (int64_t)beat.cycle;
+    return (int64_t)-1;
+  };
+  arrival.status_after = [&](int s, int64_t from) {
+    if (log.empty() || (int64_t)log.front().cycle > from) return INT64_MIN;
+    for (const Strategy::DataBeat& beat : log)
+      if (beat.session == s && beat.bytes == 0 && (int64_t)beat.cycle >= from) return (int64_t)beat.cycle;
+    return INT64_MAX;
+  };
+  RxOutcome out = model.receive(bytes, entered.frame.bad, observe_delivery ? &arrival : nullptr);
+  if (!out.delivery_error.empty()) fail("delivery of a frame entered @%llu: %s", (unsigned long long)entered.first_cycle,
+                                        out.delivery_error.c_str());
   if (out.session >= 0 && (out.state_after != out.state_before ||
                            model.sessions[out.session].snd_limit() != limit_before[out.session]))
     model.publish(out.session, (int64_t)published, out.state_before, limit_before[out.session]);
@@ -216,23 +267,34 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
   if (out.session >= 0 && model.sessions[out.session].snd_una != una_before[out.session]) {
     old_snd_una_[out.session] = una_before[out.session];
     snd_una_moved_[out.session] = entered.last_cycle;
+    auto& moves = una_moves_[out.session];
+    moves.push_back({entered.last_cycle, una_before[out.session]});
+    while (moves.size() > 1 && moves.front().first + 2 * kStaleRetransmitCycles < entered.last_cycle) moves.pop_front();
   }
   if (out.reset) expected_exceptions[reg::kExcPeerRst]++;
   if (out.owed & kOweRst) expected_rst[out.session].push_back(out.rst_seq);
   if ((out.owed & kOweFastRtx) && !fast_owed[out.session]) {
     fast_owed[out.session] = true;
     fast_owed_cycle[out.session] = entered.last_cycle;
-    fast_owed_idle[out.session] = out.third_dupack && !mac_tx.in_frame() && !top->m_mac_tx_tvalid;
+    fast_owed_idle[out.session] = out.third_dupack && link_idle;
     fast_owed_frames[out.session] = mac_tx.frames;
   }
-  note("rx frame %zu bytes: session %d %s, state %s -> %s, good %zu bytes", entered.frame.bytes.size(),
-       out.session, drop_name(out.reason), state_name(out.state_before), state_name(out.state_after),
-       out.good.size());
+  note("rx frame %zu bytes, beats @%llu to @%llu: session %d %s, state %s -> %s, good %zu bytes%s",
+       entered.frame.bytes.size(), (unsigned long long)entered.first_cycle, (unsigned long long)last, out.session,
+       drop_name(out.reason), state_name(out.state_before), state_name(out.state_after), out.good.size(),
+       out.delivered ? (", delivered from " + std::to_string(out.deliver_seq)).c_str() : "");
 }
 
 void Bench::on_segment(const Strategy::Segment& segment) {
   if (!segment.good) return;
-  int s = segment.session;
+  // A status beat may come before the model has taken its frame
+  if (!deferred_rx_.empty())
+    good_check_owed_[segment.session] = true;
+  else
+    check_good_stream(segment.session);
+}
+
+void Bench::check_good_stream(int s) {
   const Bytes& expected = model.sessions[s].delivered;
   const Bytes& got = strategy.good_stream[s];
   if (got.size() > expected.size() || !std::equal(got.begin(), got.end(), expected.begin()))
@@ -613,8 +675,10 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
     // A retransmission decided just before an ACK moved SND.UNA can still send the segment that
     // ACK covered. Its bytes were checked above.
     uint32_t end = f.seq + (uint32_t)f.payload.size();
-    if (!match && seq_le(end, m.snd_una) && seq_ge(f.seq, old_snd_una_[s]) &&
-        cycle_of_frame <= snd_una_moved_[s] + kStaleRetransmitCycles) {
+    bool covered_lately = false;
+    for (auto& [moved, before] : una_moves_[s])
+      if (seq_ge(f.seq, before) && cycle_of_frame <= moved + kStaleRetransmitCycles) covered_lately = true;
+    if (!match && seq_le(end, m.snd_una) && covered_lately) {
       stale_retransmissions++;
       note("session %d: retransmission of SEQ %u acknowledged %lld cycles before its first beat", s, f.seq,
            (long long)(cycle_of_frame - snd_una_moved_[s]));

@@ -114,6 +114,11 @@ class Bench {
   bool check_peer_stream = true;
   void check_session(int s, const char* where);
   void check_idle_stream(int s, const char* where);
+  // The model takes each received frame a few cycles after its last beat, once the strategy
+  // stream shows how much of it delivery sent, and follows the prediction that fits
+  bool observe_delivery = false;
+  static constexpr uint64_t kDeliveryView = 6;
+  bool rx_model_idle() const { return deferred_rx_.empty(); }
   bool quiet() const;
   void settle(uint64_t cycles = 400);
 
@@ -180,7 +185,9 @@ class Bench {
   void hook();
   void on_tx_frame(const MacTx::TxFrame& frame);
   void on_tx_beat(const MacTx::TxFrame& frame, int beat);
-  void on_rx_frame(const MacRx::Entered& entered);
+  void on_rx_frame(const MacRx::Entered& entered, bool link_idle);
+  void take_deferred_rx();
+  void check_good_stream(int s);
   void on_order_start(const Strategy::Running& run);
   void on_order_finish(const Strategy::Running& run);
   void on_result(const Strategy::ResultEvent& event);
@@ -196,8 +203,16 @@ class Bench {
   int reset_cycles_ = 0;
   uint64_t reset_end_cycle_ = 0;
   uint32_t last_tsval_[model::kSessions] = {};
+  struct DeferredRx {
+    MacRx::Entered entered;
+    bool link_idle;
+  };
+  std::deque<DeferredRx> deferred_rx_;
+  bool good_check_owed_[model::kSessions] = {};
   uint32_t old_snd_una_[model::kSessions] = {};
   uint64_t snd_una_moved_[model::kSessions] = {};
+  // Recent moves of SND.UNA as the cycle the ACK entered and the value before it, oldest first
+  std::deque<std::pair<uint64_t, uint32_t>> una_moves_[model::kSessions];
 };
 
 using TestFunction = std::function<void(Bench&)>;

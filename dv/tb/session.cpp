@@ -210,7 +210,7 @@ void Bench::open_session(int s, const SessionSetup& setup) {
 }
 
 bool Bench::quiet() const {
-  return mac_rx.idle() && strategy.idle() && !mac_tx.in_frame() && !top->m_mac_tx_tvalid &&
+  return mac_rx.idle() && deferred_rx_.empty() && strategy.idle() && !mac_tx.in_frame() && !top->m_mac_tx_tvalid &&
          !top->m_strat_tvalid && strategy.open_bytes.empty();
 }
 

@@ -92,6 +92,8 @@ int EngineModel::open(int s) {
   m.edges.clear();
   m.rcv_nxt = 0;
   m.rcv_lim = 0;
+  m.predictions.clear();
+  m.verdict_pending = false;
   return 0;
 }
 
@@ -262,7 +264,130 @@ int EngineModel::lookup(const Frame& f) const {
   return -1;
 }
 
-RxOutcome EngineModel::receive(const Bytes& bytes, bool mac_error) {
+// Delivery
+
+static bool takes_data(int state) { return state == kEstablished || state == kFinWait1 || state == kFinWait2; }
+
+// A segment that its flags alone fail in a synchronised state
+static bool flags_fail(uint8_t flags) { return !(flags & kAck) || (flags & (kSyn | kRst)); }
+
+struct Delivery {
+  bool delivered = false;
+  uint32_t from = 0;
+  uint32_t end = 0;
+};
+
+// A segment whose data covers the prediction goes out from it, trimmed at the window edge
+static Delivery deliver_from(uint32_t prediction, uint32_t seq, uint32_t len, uint32_t edge) {
+  Delivery d;
+  uint32_t end = seq_gt(seq + len, edge) ? edge : seq + len;
+  if (len == 0 || seq_gt(seq, prediction) || !seq_lt(prediction, end)) return d;
+  d.delivered = true;
+  d.from = prediction;
+  d.end = end;
+  return d;
+}
+
+// The latest verdict sets the prediction unless this header came first. The verdict of a
+// delivered segment arrives at most two cycles before its status beat. The specification gives
+// no verdict latency, so where the timing leaves the order open (always for a segment without
+// a status beat), both values stay until the stream shows which one delivery used.
+void EngineModel::header_step(SessionModel& m, int s, const Arrival* arrival) {
+  if (m.predictions.empty()) m.predictions.push_back(m.rcv_nxt);
+  if (!m.verdict_pending) return;
+  m.verdict_pending = false;
+  bool landed = !arrival, blocked = false;
+  if (arrival && m.verdict_data_cycle >= 0) {
+    int64_t status = arrival->status_after(s, m.verdict_data_cycle);
+    landed = status < arrival->header_cycle;
+    blocked = status != INT64_MIN && arrival->header_cycle <= status - 2;
+  }
+  if (landed)
+    m.predictions.assign(1, m.verdict_rcv_nxt);
+  else if (!blocked && std::find(m.predictions.begin(), m.predictions.end(), m.verdict_rcv_nxt) == m.predictions.end())
+    m.predictions.push_back(m.verdict_rcv_nxt);
+}
+
+void EngineModel::delivery_step(SessionModel& m, int s, uint32_t seq, uint32_t len, const Arrival* arrival,
+                                bool check, bool may_hold, RxOutcome& out) {
+  int seen = check && arrival && arrival->observed ? arrival->observed(s) : -1;
+  std::vector<uint32_t> fits;
+  Delivery chosen;
+  bool held = false;
+  for (uint32_t prediction : m.predictions) {
+    Delivery d = deliver_from(prediction, seq, len, m.rcv_lim);
+    int bytes = d.delivered ? (int)(d.end - d.from) : 0;
+    if (seen >= 0 && bytes != seen && !(may_hold && seen == 0)) continue;
+    if (seen == 0 && d.delivered) {
+      d = Delivery();
+      held = true;
+    }
+    if (fits.empty()) chosen = d;
+    fits.push_back(prediction);
+  }
+  if (held) held_segments++;
+  if (fits.empty()) {
+    std::string allowed;
+    for (uint32_t prediction : m.predictions) {
+      Delivery d = deliver_from(prediction, seq, len, m.rcv_lim);
+      allowed += " " + std::to_string(d.delivered ? d.end - d.from : 0) + " (prediction " +
+                 std::to_string(prediction) + ")";
+    }
+    out.delivery_error = "segment SEQ " + std::to_string(seq) + " with " + std::to_string(len) +
+                         " bytes: the strategy stream carried " + std::to_string(seen) +
+                         " bytes, the model allows" + allowed;
+    fits = m.predictions;
+    chosen = deliver_from(fits.front(), seq, len, m.rcv_lim);
+  }
+  if (m.predictions.size() > 1) {
+    open_predictions++;
+    if (fits.size() == 1) (fits.front() == m.verdict_rcv_nxt ? verdict_first : header_first)++;
+  }
+  if (chosen.delivered && chosen.from != m.rcv_nxt) stale_deliveries++;
+  m.predictions = fits;
+  if (chosen.delivered) m.predictions.assign(1, chosen.end);
+  out.delivery_decided = true;
+  out.delivered = chosen.delivered;
+  out.deliver_seq = chosen.from;
+}
+
+// A frame the parser drops after its header event may have sent bytes, which end bad. It sends
+// no verdict.
+void EngineModel::late_parser_drop(const Bytes& b, int reason, const Arrival* arrival, RxOutcome& out) {
+  if (reason != kDropMacError && reason != kDropRunt && reason != kDropTruncated && reason != kDropTcpHeader &&
+      reason != kDropTcpOption && reason != kDropTcpChecksum)
+    return;
+  size_t ip = 14;
+  if (b.size() >= 18 && rd16(b, 12) == 0x8100) ip = 18;
+  if (!arrival || arrival->header_cycle < 0 || b.size() < ip + 34 || rd16(b, ip - 2) != 0x0800 ||
+      b[ip] != 0x45 || b[ip + 9] != 6)
+    return;
+  Frame f;
+  f.src_ip = (uint32_t)rd16(b, ip + 12) << 16 | rd16(b, ip + 14);
+  f.dst_ip = (uint32_t)rd16(b, ip + 16) << 16 | rd16(b, ip + 18);
+  f.src_port = rd16(b, ip + 20);
+  f.dst_port = rd16(b, ip + 22);
+  int s = lookup(f);
+  if (s < 0 || !takes_data(sessions[s].state)) return;
+  SessionModel& m = sessions[s];
+  uint32_t seq = (uint32_t)rd16(b, ip + 24) << 16 | rd16(b, ip + 26);
+  uint32_t header = 20 + (b.size() > ip + 32 ? (b[ip + 32] >> 4) * 4u : 0);
+  uint16_t total = rd16(b, ip + 2);
+  uint32_t len = total > header ? total - header : 0;
+  header_step(m, s, arrival);
+  std::vector<uint32_t> found = m.predictions;
+  // Only a checksum failure is known to keep every byte of the frame
+  bool check = reason == kDropTcpChecksum;
+  delivery_step(m, s, seq, len, arrival, check, flags_fail(b[ip + 33]), out);
+
+  // The specification does not say whether the prediction returns to where the header found
+  // it or to RCV.NXT, so both stay open
+  m.predictions = found;
+  if (std::find(m.predictions.begin(), m.predictions.end(), m.rcv_nxt) == m.predictions.end())
+    m.predictions.push_back(m.rcv_nxt);
+}
+
+RxOutcome EngineModel::receive(const Bytes& bytes, bool mac_error, const Arrival* arrival) {
   RxOutcome out;
   Frame f;
   out.reason = validate(bytes, mac_error, f);
@@ -272,11 +397,18 @@ RxOutcome EngineModel::receive(const Bytes& bytes, bool mac_error) {
   }
   if (out.reason != kDropNone) {
     drop_counts[out.reason]++;
+    late_parser_drop(bytes, out.reason, arrival, out);
+    out.session = -1;
     return out;
   }
 
   SessionModel& m = sessions[out.session];
   out.state_before = m.state;
+  if (m.state != kClosed && m.state != kSynSent) {
+    header_step(m, out.session, arrival);
+    if (takes_data(m.state))
+      delivery_step(m, out.session, f.seq, (uint32_t)f.payload.size(), arrival, true, flags_fail(f.flags), out);
+  }
   if (m.state == kClosed)
     out.reason = kDropState;
   else if (m.state == kSynSent)
@@ -285,6 +417,9 @@ RxOutcome EngineModel::receive(const Bytes& bytes, bool mac_error) {
     out = synchronized_receive(m, f, out);
   out.state_after = m.state;
   if (out.reason != kDropNone) drop_counts[out.reason]++;
+  m.verdict_pending = true;
+  m.verdict_rcv_nxt = m.rcv_nxt;
+  m.verdict_data_cycle = arrival && out.delivered ? arrival->first_data(out.session) : -1;
   return out;
 }
 
@@ -512,6 +647,15 @@ RxOutcome EngineModel::synchronized_receive(SessionModel& m, const Frame& f, RxO
       return out;
     }
     uint32_t skip = m.rcv_nxt - f.seq;
+    // Data delivered from a stale prediction, or held back by one, is not taken
+    bool stale = out.delivery_decided && !(out.delivered && out.deliver_seq == m.rcv_nxt) &&
+                 seq_lt(m.rcv_nxt, edge);
+    if (skip < data_len && stale) {
+      out.delivered = false;
+      out.owed |= kOweDupAck;
+      out.reason = kDropOutOfOrder;
+      return out;
+    }
     if (skip < data_len) {
       uint32_t take = std::min(data_len - skip, wnd);
       out.delivered = true;

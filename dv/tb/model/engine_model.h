@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -122,6 +123,8 @@ struct RxOutcome {
   int reason = kDropNone;
   int session = -1;
   bool accepted = false;
+  // Delivery's decision at the header: whether bytes went to the strategy, and from which SEQ
+  bool delivery_decided = false;
   bool delivered = false;
   uint32_t deliver_seq = 0;
   Bytes good;
@@ -133,6 +136,23 @@ struct RxOutcome {
   int state_before = kClosed;
   int state_after = kClosed;
   std::string note;
+  // Set when the strategy stream fits none of the predictions the model allows
+  std::string delivery_error;
+};
+
+// Timing and stream view of a received frame, for the delivery prediction. Without it every
+// earlier verdict counts as applied before the frame's header and the stream is not consulted.
+struct Arrival {
+  // Cycle of the header event (the cycle after the MAC accepted the TCP flags beat), -1 when
+  // the frame ended before it
+  int64_t header_cycle = -1;
+  // Payload bytes the strategy stream carried for a session from this frame's header on, and
+  // the cycle of the first of them
+  std::function<int(int session)> observed;
+  std::function<int64_t(int session)> first_data;
+  // Cycle of the first status beat of a session at or after a cycle: INT64_MAX when none has
+  // come yet, INT64_MIN when that cycle is older than what the stream view keeps
+  std::function<int64_t(int session, int64_t from)> status_after;
 };
 
 // State and send limit that a received segment replaced, and the cycle the order check sees the change
@@ -178,6 +198,15 @@ struct SessionModel {
   std::deque<std::pair<uint32_t, uint32_t>> edges;
   // Changes by received segments, oldest first
   std::deque<Replaced> replaced;
+  // Delivery's predicted RCV.NXT. It holds two values while the specification leaves open
+  // whether the latest verdict reached delivery before the next header, until the strategy
+  // stream shows which. Empty stands for RCV.NXT.
+  std::vector<uint32_t> predictions;
+  // Verdict of the latest segment, applied at the next header that comes after it. A delivered
+  // segment's verdict is timed by its status beat, found after its first data beat.
+  bool verdict_pending = false;
+  uint32_t verdict_rcv_nxt = 0;
+  int64_t verdict_data_cycle = -1;
 
   int pages_in_use() const;
   uint32_t snd_limit() const { return snd_una + snd_wnd; }
@@ -250,7 +279,7 @@ class EngineModel {
   int longest_message(int s) const;
   int window(int s, uint32_t rcv_wnd);
 
-  RxOutcome receive(const Bytes& frame, bool mac_error);
+  RxOutcome receive(const Bytes& frame, bool mac_error, const Arrival* arrival = nullptr);
   int validate(const Bytes& frame, bool mac_error, Frame& parsed) const;
   int lookup(const Frame& parsed) const;
 
@@ -267,10 +296,22 @@ class EngineModel {
   void retransmitted(int s, uint32_t seq);
 
   uint64_t drop_counts[kDropReasons] = {};
+  // Headers that found two predictions open, and segments delivered from one other than RCV.NXT
+  uint64_t open_predictions = 0;
+  // How the stream settled them: the verdict before the header, or the header first
+  uint64_t verdict_first = 0;
+  uint64_t header_first = 0;
+  uint64_t stale_deliveries = 0;
+  // Segments failed by their flags that delivery held back
+  uint64_t held_segments = 0;
   std::vector<std::string> log;
 
  private:
   RxOutcome synchronized_receive(SessionModel& m, const Frame& f, RxOutcome out);
+  void header_step(SessionModel& m, int s, const Arrival* arrival);
+  void delivery_step(SessionModel& m, int s, uint32_t seq, uint32_t len, const Arrival* arrival, bool check,
+                     bool may_hold, RxOutcome& out);
+  void late_parser_drop(const Bytes& bytes, int reason, const Arrival* arrival, RxOutcome& out);
   RxOutcome syn_sent_receive(SessionModel& m, const Frame& f, RxOutcome out);
   void reclaim(SessionModel& m);
   void close_session(SessionModel& m);

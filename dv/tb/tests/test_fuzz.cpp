@@ -109,7 +109,9 @@ static void fuzz(Bench& bench) {
   bring_up(bench, {0, 1, 2, 3});
   bench.check_peer_stream = false;
   bench.check_ack_monotonic = true;
+  bench.observe_delivery = true;
   for (const char* pattern : {"Previous segment", "ACKed segment that wasn't captured", "Out-Of-Order",
+                              "out-of-order segment",
                               "retransmission", "Connection reset", "Duplicate", "window",
                               "Window", "Keep-Alive", "reused", "Spurious"})
     bench.expect_warning(pattern);
@@ -119,6 +121,7 @@ static void fuzz(Bench& bench) {
   uint32_t generation = 1;
   uint64_t frames = bench.options.frames;
   uint64_t back_to_back = 0;
+  uint64_t behind_mutated = 0;
   uint64_t next_check = 250;
   for (uint64_t i = 0; i < frames;) {
     // Keep some data outstanding so ACK rules matter
@@ -128,9 +131,9 @@ static void fuzz(Bench& bench) {
         bench.strategy.queue(make_order(bench, s, (int)(bench.rng() % 4), 3));
     }
 
-    // A batch of up to four frames across the sessions. A session gets at most one mutated frame
-    // per batch and it comes last, because delivery predicts RCV.NXT from the frames before it and
-    // only a valid frame keeps that prediction equal to the model's.
+    // A batch of one to four sessions with one to three frames each. One or two of a session's
+    // frames go to the mutator, in any position. A frame behind a mutated one starts where the
+    // stream would go on or, as the peer's retransmission, at the mutated frame's SEQ.
     std::vector<Planned> batch;
     uint32_t next_seq[kFuzzSessions];
     bool done[kFuzzSessions] = {};
@@ -141,18 +144,30 @@ static void fuzz(Bench& bench) {
       if (done[s] || bench.model.sessions[s].state != kEstablished) continue;
       done[s] = true;
       Peer::Session& peer = bench.peer.session(s);
-      int leads = bench.rng() % 3 == 0 ? 1 + (int)(bench.rng() % 2) : 0;
-      for (int k = 0; k < leads; k++) {
+      int count = bench.rng() % 3 == 0 ? 2 + (int)(bench.rng() % 2) : 1;
+      int mutated = (int)(bench.rng() % count);
+      int second = count > 1 && bench.rng() % 4 == 0 ? (int)(bench.rng() % count) : -1;
+      Bytes retry;
+      for (int k = 0; k < count && i + batch.size() < frames; k++) {
+        bool lead = k != mutated && k != second;
         peer.snd_nxt = next_seq[s];
-        Bytes payload = random_bytes(bench, 1 + bench.rng() % 120);
-        next_seq[s] += (uint32_t)payload.size();
-        batch.push_back({s, true, build_frame(bench.peer.make_segment(s, kAck | kPsh, payload)), 0});
+        Bytes payload = retry;
+        if (retry.empty()) {
+          payload = (lead || bench.rng() % 4) ? random_bytes(bench, 1 + bench.rng() % 120) : Bytes();
+        } else if (bench.rng() % 2) {
+          Bytes extra = random_bytes(bench, bench.rng() % 60);
+          payload.insert(payload.end(), extra.begin(), extra.end());
+        }
+        retry.clear();
+        Frame base = bench.peer.make_segment(s, payload.empty() ? kAck : (kAck | kPsh), payload);
+        int gap = k ? (bench.rng() % 4 ? 0 : 1 + (int)(bench.rng() % 8))
+                    : (bench.rng() % 2 ? 0 : (int)(bench.rng() % 9));
+        batch.push_back({s, lead, build_frame(base), gap});
+        if (!lead && bench.rng() % 2 && !payload.empty())
+          retry = payload;
+        else
+          next_seq[s] += (uint32_t)payload.size();
       }
-      peer.snd_nxt = next_seq[s];
-      Bytes payload = (bench.rng() % 4) ? random_bytes(bench, 1 + bench.rng() % 120) : Bytes();
-      Frame base = bench.peer.make_segment(s, payload.empty() ? kAck : (kAck | kPsh), payload);
-      int gap = leads ? 0 : (bench.rng() % 2 ? 0 : (int)(bench.rng() % 9));
-      batch.push_back({s, false, build_frame(base), gap});
     }
     if (batch.empty()) {
       bench.run(16);
@@ -160,7 +175,6 @@ static void fuzz(Bench& bench) {
         if (bench.model.sessions[s].state == kClosed) reopen(bench, s, ++generation);
       continue;
     }
-    // A gap longer than a verdict between batches keeps the model's one-at-a-time view exact
     batch.front().gap = 16;
 
     uint64_t first = i;
@@ -176,6 +190,8 @@ static void fuzz(Bench& bench) {
       }
       kinds[kind]++;
       back_to_back += planned.gap == 0;
+      if (&planned != &batch.front() && (&planned)[-1].session == planned.session && !(&planned)[-1].lead)
+        behind_mutated += 1;
       last_kind = kind;
       bench.mac_rx.send(out, bad, planned.gap, (kind == "valid" || kind == "lead") ? 0 : 1);
       i++;
@@ -184,7 +200,7 @@ static void fuzz(Bench& bench) {
     snprintf(context, sizeof context, "fuzz seed %u frames %llu to %llu (last %s)", bench.options.seed,
              (unsigned long long)first, (unsigned long long)(i - 1), last_kind.c_str());
     bench.context = context;
-    bench.run_until([&] { return bench.mac_rx.idle(); }, 4000, "fuzz batch to enter");
+    bench.run_until([&] { return bench.mac_rx.idle() && bench.rx_model_idle(); }, 4000, "fuzz batch to enter");
 
     for (int s = 0; s < kFuzzSessions; s++)
       if (bench.model.sessions[s].state == kClosed) {
@@ -208,6 +224,13 @@ static void fuzz(Bench& bench) {
   printf("\n");
   printf("fuzz: %llu retransmissions of a segment acknowledged just before they started\n",
          (unsigned long long)bench.stale_retransmissions);
+  const EngineModel& model = bench.model;
+  printf("fuzz: %llu frames right behind a mutated frame of their session, %llu headers with two predictions "
+         "open (%llu settled verdict first, %llu header first), %llu segments delivered from a stale prediction, "
+         "%llu held back for their flags\n",
+         (unsigned long long)behind_mutated, (unsigned long long)model.open_predictions,
+         (unsigned long long)model.verdict_first, (unsigned long long)model.header_first,
+         (unsigned long long)model.stale_deliveries, (unsigned long long)model.held_segments);
   bench.finish();
 }
 
