@@ -68,8 +68,11 @@ Targets not yet met or not measured
   and the session engine come first (``loss_recovery``).
 * The fuzz target of 200,000 frames is checked outside CI by
   ``make -C dv/tb fuzz-long`` on seeds 1 and 2, which both pass, and seed
-  3 passed one run of the same length. CI runs seeds 1 and 2 at 15,000
-  frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
+  3 passed one run of the same length. Since mutated frames can sit
+  anywhere in a batch, each of the three seeds has passed one such run,
+  with about 30,000 frames right behind a mutated frame of their session
+  and about 1,550 segments delivered from a stale prediction per run. CI
+  runs seeds 1 and 2 at 15,000 frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
   peer RST entered 6 cycles before session 0's RTO retransmission of a
   24-byte segment started. The engine had granted that retransmission
   before the RST took effect and sent it whole, as specified, but the
@@ -165,8 +168,10 @@ Weaknesses
   addresses and ports that BUILD wrote, which belong to another peer if
   BUILD changed them. OPEN rebuilds the slot again, so the next SYN is not
   affected. No test covers it.
-* The fuzz test keeps a session's mutated frame last in its batch,
-  because the model does not predict which later segment of the session
-  delivery would start from after a failed one. A failed segment followed
-  back to back by a valid one of the same session is covered only by
-  ``dr6_stale_overlap``.
+* The specification gives no verdict latency, and it does not say whether
+  delivery sends a segment that its flags already fail or where the
+  prediction goes after a frame that the parser drops once its header has
+  been seen. Where these choices change what a later segment of the
+  session does, the fuzz model keeps both outcomes and follows the one
+  the strategy stream shows, so they are checked against the invariants
+  and the drop counters but not against one fixed rule.
