@@ -211,8 +211,8 @@ class Bench {
   bool good_check_owed_[model::kSessions] = {};
   uint32_t old_snd_una_[model::kSessions] = {};
   uint64_t snd_una_moved_[model::kSessions] = {};
-  // Recent moves of SND.UNA as the cycle the ACK entered and the value before it, oldest first
-  std::deque<std::pair<uint64_t, uint32_t>> una_moves_[model::kSessions];
+  // Recent advances of SND.UNA: the cycle the ACK entered and SND.UNA before it
+  std::deque<std::pair<uint64_t, uint32_t>> una_history_[model::kSessions];
 };
 
 using TestFunction = std::function<void(Bench&)>;
