@@ -9,7 +9,18 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes.
+Every unit testbench passes. Two top-level tests fail:
+
+* ``abort_build_rst``. BUILD written at once after an ABORT in
+  SYN-RECEIVED that landed before the SYN-ACK rebuild loses the owed RST
+  (23 of 48 rounds on seed 1). No RST reaches the old peer within 10,000
+  cycles, with or without new peer addresses, and the next OPEN then
+  drops it. RFC 9293 section 3.10.5 sends it to the old peer.
+* ``abort_open_rst``. OPEN written at once after an ABORT drops the RST
+  owed by the old connection, behind the SYN-ACK rebuild of an ABORT in
+  SYN-RECEIVED (27 of 48 rounds) and behind a MAC holding ``tready`` low
+  (4 of 4). The interface specification allows the drop, but RFC 9293
+  section 3.10.5 sends the RST, and the test follows the RFC.
 
 ``e2e_basic`` has not run on the netlist after two attempts, so ``make
 gate`` does not finish. A flat Verilator build never finished, and
@@ -157,14 +168,14 @@ Weaknesses
   sends it. It waits that long only behind a long stream of orders of
   other sessions, or after an ABORT in SYN-RECEIVED that lands before the
   SYN-ACK rebuild when OPEN follows at once. The drop is covered by
-  ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
-  that long.
+  ``dv/unit/tx_ctrl`` and at the top level by ``abort_open_rst``.
 * BUILD does not cancel a SYN-ACK rebuild still pending from an ABORT in
   SYN-RECEIVED that landed before it. That rebuild runs after BUILD's own
   build, sets ``synack_ready`` and lets the owed RST out with the
   addresses and ports that BUILD wrote, which belong to another peer if
   BUILD changed them. OPEN rebuilds the slot again, so the next SYN is not
-  affected. No test covers it.
+  affected. ``abort_build_rst`` covers it, and there the RST does not
+  leave at all before the next OPEN drops it.
 * The fuzz test keeps a session's mutated frame last in its batch,
   because the model does not predict which later segment of the session
   delivery would start from after a failed one. A failed segment followed

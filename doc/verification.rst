@@ -177,9 +177,9 @@ Assumptions where the specification is open
   with a lookup entry as STATE, with no reply.
 * A retransmission is decided on the SND.UNA of its request, so it may
   still send a segment that an ACK covered just before its first beat.
-  The testbench accepts that for a segment that was the first
-  unacknowledged one before the latest ACK, when the frame starts at most
-  1,000 cycles after that ACK entered, and compares its bytes as usual.
+  Several ACKs can enter in that time when the MAC is busy. The testbench
+  accepts a segment at or after any SND.UNA that was current within 1,000
+  cycles before the first beat, and compares its bytes as usual.
 * A retransmission granted before a received segment closes its session
   is sent whole, as for a peer RST while a retransmission is sent. The
   model keeps the segments that the session held at the close, and the
@@ -200,6 +200,18 @@ Assumptions where the specification is open
 * A SYN-ACK without an MSS option gives a peer MSS of 536 (RFC 9293
   section 3.7.1). When window scaling is not in use the scale field of
   ``RB_PEER`` is not compared, because it may show the peer's offer.
+* INSERT of a key that a valid entry already holds is refused with
+  DUPLICATE, also when that entry is the session's own and when the
+  session has a valid entry of its own. The session commands table of the
+  interface specification gives DUPLICATE when the key is already in the
+  table and STATE when the entry is valid, with no order between the two,
+  and the register description names DUPLICATE only for a key that
+  another entry holds. The testbench takes the table's first rule.
+* A RST owed by a connection when OPEN of its session follows is the old
+  connection's (RFC 9293 section 3.10.5). The testbench checks it against
+  the old SEQ, IP ID and header and requires it before the new SYN. A
+  SYN-ACK whose first beat came before the ABORT read done is accepted as
+  granted before the close.
 * The specification gives no limit for unanswered keepalives.
   ``keepalive_abort`` expects the RETRY rule of the RTO, a RST and one
   RETRY_LIMIT record.
@@ -668,6 +680,43 @@ testbench or test, or a failed build) is an error whatever it expects.
        With the stream held off, of 160 records the earliest 138 or more
        are delivered in order after release, and the rest are the newest
        and counted in ``EXC_DROPPED``.
+   * - ``abort_build_rst``
+     - ABORT in SYN-RECEIVED 0 to 47 cycles after a crossed SYN entered,
+       then BUILD at once, in half of the rounds after new peer addresses
+       and ports were written. Exactly one RST at the old SND.NXT must
+       reach the old peer within 10,000 cycles of BUILD, nothing may reach
+       the new peer, and the next OPEN must use BUILD's slot and carry an
+       order. At least one ABORT must land before the SYN-ACK.
+   * - ``abort_open_rst``
+     - A RST owed by the old connection when OPEN of the session is
+       written at once, with the next ISN staged before the ABORT. It is
+       held back by the SYN-ACK rebuild of an ABORT 0 to 47 cycles after a
+       crossed SYN, and in four more rounds by a MAC that holds ``tready``
+       low behind a window update of another session. Exactly one RST at
+       the old SND.NXT, with the old connection's IP ID and header, must
+       leave before the new SYN, and the new connection must carry an
+       order.
+   * - ``insert_keys``
+     - INSERT of a key that a valid entry holds: the session's own key on
+       an established and on a closed session, another session's key on a
+       session with its own entry, and a held key on a session without one.
+       Each is refused with DUPLICATE and one CMD_REFUSED record (opcode,
+       code, data 0, in order), and peer data still reaches the session
+       that owns the key. A fresh key is then taken and its session opens.
+   * - ``session_reuse``
+     - A session closed through TIME-WAIT keeps its entry, so a segment of
+       its 4-tuple drops as STATE, and after DELETE as NO_SESSION, with no
+       answer. The session then opens on a new 4-tuple, the old one still
+       drops, and another session takes the freed key over and carries an
+       order and peer data. Drop counters follow the model.
+   * - ``readback_traffic``
+     - 60 READBACKs of sessions with orders and peer data in flight on four
+       sessions. Each snapshot must be ESTABLISHED with SND.UNA <= SND.NXT
+       <= SND.UNA + SND.WND, SND.NXT an order boundary that includes every
+       commit the model saw two cycles before the command write, SND.UNA
+       and RCV.NXT values the model held by the command's end, and no field
+       going back. At least a quarter of the snapshots must meet a field
+       that moved during the command.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -1313,8 +1362,9 @@ received frame and every transmitted frame from fuzz frame N on.
 Status
 ------
 
-Every test in the list passes except ``axil_unaligned``, which is marked
-``fail`` and stands in the known issues.
+Every test in the list passes except ``abort_build_rst`` and
+``abort_open_rst``, which are marked ``fail`` and stand in the known
+issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every

@@ -158,6 +158,9 @@ void Bench::reset(int cycles) {
   model.reset();
   for (int s = 0; s < kSessions; s++) {
     expected_rst[s].clear();
+    old_rst[s].clear();
+    abort_done[s] = 0;
+    una_history_[s].clear();
     fast_owed[s] = false;
     close_published[s] = 0;
   }
@@ -216,6 +219,9 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
   if (out.session >= 0 && model.sessions[out.session].snd_una != una_before[out.session]) {
     old_snd_una_[out.session] = una_before[out.session];
     snd_una_moved_[out.session] = entered.last_cycle;
+    auto& history = una_history_[out.session];
+    history.push_back({entered.last_cycle, una_before[out.session]});
+    if (history.size() > 64) history.pop_front();
   }
   if (out.reset) expected_exceptions[reg::kExcPeerRst]++;
   if (out.owed & kOweRst) expected_rst[out.session].push_back(out.rst_seq);
@@ -491,6 +497,38 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
   if (f.ihl != 5) fail("session %d: IP options sent", s);
 
   bool syn = f.flags & kSyn;
+  bool synack = syn && (f.flags & kAck);
+  bool reopened = !old_rst[s].empty();
+
+  // A SYN-ACK granted before an ABORT took effect is sent whole
+  if (synack && abort_done[s] && raw.first_valid_cycle <= abort_done[s] && f.seq == abort_iss[s] &&
+      f.ack == abort_rcv_nxt[s] && (reopened || m.state == kClosed)) {
+    int32_t& id = reopened ? old_ip_id[s] : last_ip_id_[s];
+    if (id >= 0 && f.ip_id != (uint16_t)(id + 1))
+      fail("session %d: IP ID %u of the old SYN-ACK after %d", s, f.ip_id, id);
+    id = f.ip_id;
+    note("session %d: SYN-ACK presented before the ABORT read done", s);
+    return;
+  }
+
+  // RST owed by the connection before the latest OPEN. It must leave before the new SYN.
+  if ((f.flags & kRst) && reopened) {
+    auto it = std::find(old_rst[s].begin(), old_rst[s].end(), f.seq);
+    if (it != old_rst[s].end()) {
+      old_rst[s].erase(it);
+      if (syn_since_open[s]) fail("session %d: RST of the old connection (SEQ %u) after the new SYN", s, f.seq);
+      if (f.flags != kRst || !f.payload.empty())
+        fail("session %d: old connection's RST has flags %s", s, flags_text(f.flags).c_str());
+      if (f.header_bytes != old_header[s])
+        fail("session %d: old connection's RST header of %zu bytes, expected %zu", s, f.header_bytes, old_header[s]);
+      if (old_ip_id[s] >= 0 && f.ip_id != (uint16_t)(old_ip_id[s] + 1))
+        fail("session %d: old connection's RST IP ID %u after %d", s, f.ip_id, old_ip_id[s]);
+      old_ip_id[s] = f.ip_id;
+      return;
+    }
+  }
+  if (syn && !synack) syn_since_open[s] = true;
+
   if (syn && last_ip_id_[s] >= 0 && m.state == kSynSent && f.ip_id == 0) last_ip_id_[s] = -1;
   if (last_ip_id_[s] >= 0 && f.ip_id != (uint16_t)(last_ip_id_[s] + 1))
     fail("session %d: IP ID %u after %d, expected one more per good frame", s, f.ip_id,
@@ -500,7 +538,6 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
 
   // SYN, and the SYN-ACK of a simultaneous open, which answers the peer's options
   if (syn) {
-    bool synack = f.flags & kAck;
     bool want_ws = synack ? m.ws_on : c.want_wscale;
     bool want_ts = synack ? m.ts_on : c.want_ts;
     if (m.state != (synack ? kSynReceived : kSynSent))
@@ -612,8 +649,16 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
     }
     // A retransmission decided just before an ACK moved SND.UNA can still send the segment that
     // ACK covered. Its bytes were checked above.
+    // Several ACKs can enter between the request and beat 0, so the request may carry any
+    // SND.UNA that was current within the window.
     uint32_t end = f.seq + (uint32_t)f.payload.size();
-    if (!match && seq_le(end, m.snd_una) && seq_ge(f.seq, old_snd_una_[s]) &&
+    uint32_t request_una = old_snd_una_[s];
+    for (auto& [replaced, value] : una_history_[s])
+      if (replaced + kStaleRetransmitCycles >= cycle_of_frame) {
+        request_una = value;
+        break;
+      }
+    if (!match && seq_le(end, m.snd_una) && seq_ge(f.seq, request_una) &&
         cycle_of_frame <= snd_una_moved_[s] + kStaleRetransmitCycles) {
       stale_retransmissions++;
       note("session %d: retransmission of SEQ %u acknowledged %lld cycles before its first beat", s, f.seq,

@@ -175,6 +175,16 @@ class Bench {
   uint32_t chack = 1000;
   // Segments of a session closed while one of its retransmissions was still on the wire
   std::deque<model::Segment> closed_segments[model::kSessions];
+  // RSTs still owed by a connection when OPEN of its session completed, and that connection's
+  // IP ID and header length
+  std::vector<uint32_t> old_rst[model::kSessions];
+  int32_t old_ip_id[model::kSessions] = {};
+  size_t old_header[model::kSessions] = {};
+  // Last ABORT of each session: the cycle it read done and the SYN-ACK it may still let out
+  uint64_t abort_done[model::kSessions] = {};
+  uint32_t abort_iss[model::kSessions] = {};
+  uint32_t abort_rcv_nxt[model::kSessions] = {};
+  bool syn_since_open[model::kSessions] = {};
 
  private:
   void hook();
@@ -198,6 +208,8 @@ class Bench {
   uint32_t last_tsval_[model::kSessions] = {};
   uint32_t old_snd_una_[model::kSessions] = {};
   uint64_t snd_una_moved_[model::kSessions] = {};
+  // Earlier SND.UNA values of each session and the cycle each was replaced, oldest first
+  std::deque<std::pair<uint64_t, uint32_t>> una_history_[model::kSessions];
 };
 
 using TestFunction = std::function<void(Bench&)>;

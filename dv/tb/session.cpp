@@ -161,6 +161,12 @@ int Bench::command(int s, int opcode, uint64_t timeout) {
       model.remove(s);
       break;
     case reg::kCmdOpen:
+      old_rst[s] = expected_rst[s];
+      expected_rst[s].clear();
+      old_ip_id[s] = last_ip_id_[s];
+      old_header[s] = (m.cfg.vlan ? 58u : 54u) + (m.ts_on ? 12u : 0u);
+      syn_since_open[s] = false;
+      una_history_[s].clear();
       model.open(s);
       last_ip_id_[s] = -1;
       ack_seen_[s] = false;
@@ -175,8 +181,11 @@ int Bench::command(int s, int opcode, uint64_t timeout) {
     case reg::kCmdAbort: {
       bool rst = false;
       uint32_t rst_seq = 0;
+      abort_iss[s] = m.iss;
+      abort_rcv_nxt[s] = m.rcv_nxt;
       model.abort(s, &rst, &rst_seq);
       if (rst) expected_rst[s].push_back(rst_seq);
+      abort_done[s] = cycle;
       break;
     }
     default:
@@ -316,5 +325,5 @@ void Bench::finish() {
   for (const PendingOrder& o : orders)
     if (!o.result_seen) fail("order started @%llu got no result", (unsigned long long)o.run.start_cycle);
   for (int s = 0; s < kSessions; s++)
-    if (!expected_rst[s].empty()) fail("session %d: expected RST not sent", s);
+    if (!expected_rst[s].empty() || !old_rst[s].empty()) fail("session %d: expected RST not sent", s);
 }
