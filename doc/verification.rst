@@ -717,6 +717,14 @@ testbench or test, or a failed build) is an error whatever it expects.
        and RCV.NXT values the model held by the command's end, and no field
        going back. At least a quarter of the snapshots must meet a field
        that moved during the command.
+   * - ``close_abort_start``
+     - CLOSE written from 4 cycles before to 10 cycles after an order start
+       on the same session, and ABORT from 14 before to 16 after. The order
+       ends REFUSED, SENT or (ABORT only) STATE, a good order frame leaves
+       exactly when it is SENT, and the FIN or the one RST carries the
+       SND.NXT that the result leaves. Every page returns, the session
+       reopens each round, and both REFUSED and SENT must occur for each
+       command.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -1362,9 +1370,9 @@ received frame and every transmitted frame from fuzz frame N on.
 Status
 ------
 
-Every test in the list passes except ``abort_build_rst`` and
-``abort_open_rst``, which are marked ``fail`` and stand in the known
-issues.
+Every test in the list passes except ``abort_build_rst``,
+``abort_open_rst`` and ``close_abort_start``, which are marked ``fail``
+and stand in the known issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every

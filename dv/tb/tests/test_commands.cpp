@@ -516,6 +516,108 @@ static void readback_traffic(Bench& bench) {
   bench.finish();
 }
 
+static void run_to(Bench& bench, uint64_t at) {
+  while (bench.cycle + 1 < at) bench.tick();
+}
+
+// CLOSE written from 4 cycles before to 10 after an order start on the same session, and ABORT
+// from 14 before to 16 after. The order must end REFUSED (order_ready already low), SENT or, for
+// ABORT only, STATE, because CLOSE waits for an order in flight. The FIN or the one RST must carry
+// the SND.NXT that result leaves (SEQ + 64 after SENT, RFC 9293 section 3.10.5), a good order
+// frame must leave exactly when the result is SENT, and every page must return.
+static void close_abort_start(Bench& bench) {
+  bring_up(bench, {0});
+  command_warnings(bench);
+  bench.expect_warning("Connection finish");
+  bench.tolerated_results = {kSent, kStateResult};
+  int seen[2][8] = {};
+  for (int use_abort = 0; use_abort < 2; use_abort++) {
+    for (int k = use_abort ? -14 : -4; k <= (use_abort ? 16 : 10); k++) {
+      const char* name = use_abort ? "ABORT" : "CLOSE";
+      uint32_t una = bench.model.sessions[0].snd_nxt;
+      size_t mark = bench.tx_log.size();
+      size_t index = bench.orders.size();
+      bench.host.write(reg::kSession, 0);
+      uint64_t start = bench.cycle + 20;
+      bench.strategy.start_gate = [&] { return bench.cycle >= start; };
+      bench.strategy.queue(make_order(bench, 0, 0, 3));
+      if (use_abort) {
+        bench.expected_rst[0] = {una, una + 64};
+        bench.rst_any_of[0] = true;
+      }
+      run_to(bench, start + k);
+      Host::Access access{true, reg::kCommand, (uint32_t)(use_abort ? reg::kCmdAbort : reg::kCmdClose)};
+      bench.host.issue(&access);
+      bench.run_until([&] { return access.done && bench.orders.size() > index && bench.orders[index].result_seen; },
+                      5000, "command write and order result");
+      bench.strategy.start_gate = nullptr;
+      uint32_t status = 0;
+      bench.run_until(
+          [&] {
+            status = bench.host.read(reg::kCmdStatus);
+            return !reg::status_busy(status) && reg::status_done(status);
+          },
+          5000, "command end");
+      if (reg::status_refuse(status) != reg::kRefuseNone) bench.fail("%s at %d refused (0x%08x)", name, k, status);
+      int result = bench.strategy.results.back().code;
+      seen[use_abort][result]++;
+      if (use_abort) {
+        bool rst;
+        uint32_t rst_seq;
+        bench.model.abort(0, &rst, &rst_seq);
+      } else {
+        bench.model.close(0);
+      }
+      bench.settle(200);
+
+      // Result, frame and the SEQ of the FIN or RST agree
+      bool good_result = result == kRefused || result == kSent || (use_abort && result == kStateResult);
+      if (!good_result) bench.fail("%s at %d: order ended %s", name, k, result_name(result));
+      uint32_t next = una + (result == kSent ? 64u : 0u);
+      bool frame = !frames_of(bench, 0, mark, [](const Frame& f) { return f.payload.size() == 64; }).empty();
+      if (frame != (result == kSent)) bench.fail("%s at %d: %s, order frame %s", name, k, result_name(result),
+                                                frame ? "sent" : "not sent");
+      if (use_abort) {
+        std::vector<size_t> rsts = frames_of(bench, 0, mark, is_rst);
+        if (rsts.size() != 1 || bench.tx_log[rsts[0]].seq != next)
+          bench.fail("ABORT at %d: %zu RSTs, the first at SEQ %u, expected one at %u after %s", k, rsts.size(),
+                     rsts.empty() ? 0 : bench.tx_log[rsts[0]].seq, next, result_name(result));
+        bench.rst_any_of[0] = false;
+        bench.expected_rst[0].clear();
+        bench.peer.session(0).state = Peer::kClosed;
+      } else {
+        std::vector<size_t> fins =
+            frames_of(bench, 0, mark, [](const Frame& f) { return (f.flags & kFin) != 0; });
+        if (fins.empty() || bench.tx_log[fins[0]].seq + bench.tx_log[fins[0]].payload.size() != next)
+          bench.fail("CLOSE at %d: FIN %s, expected at SEQ %u after %s", k, fins.empty() ? "missing" : "misplaced",
+                     next, result_name(result));
+        const uint64_t interval = bench.time_wait_ts * bench.ts_div * bench.tick_cycles;
+        wait_state(bench, 0, kClosed, 3 * interval + 10000, "TIME-WAIT end");
+        bench.model.timeout_close(0);
+        bench.peer.session(0).state = Peer::kClosed;
+      }
+      bench.check_session(0, name);
+      if (bench.host.read(reg::kFreePages) != (uint32_t)kPages) bench.fail("%s at %d: pool not full", name, k);
+
+      // The session opens again for the next round
+      SessionSetup setup = bench.default_setup(0);
+      setup.engine.isn += 0x00100000u * (uint32_t)(k + 20 + 40 * use_abort);
+      setup.peer.isn += 0x00200000u * (uint32_t)(k + 20 + 40 * use_abort);
+      bench.configure_session(0, setup);
+      bench.command(0, reg::kCmdOpen);
+      bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && bench.ready_all(0); }, 20000,
+                      "reopen");
+    }
+    printf("%s: %d REFUSED, %d STATE, %d SENT\n", use_abort ? "ABORT" : "CLOSE", seen[use_abort][kRefused],
+           seen[use_abort][kStateResult], seen[use_abort][kSent]);
+    if (!seen[use_abort][kRefused] || !seen[use_abort][kSent])
+      bench.fail("%s: the sweep did not reach both REFUSED and SENT", use_abort ? "ABORT" : "CLOSE");
+  }
+  bench.tolerated_results.clear();
+  run_order(bench, make_order(bench, 0, 1, 3), 100);
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -524,6 +626,7 @@ struct Register {
     register_test("insert_keys", insert_keys);
     register_test("session_reuse", session_reuse);
     register_test("readback_traffic", readback_traffic);
+    register_test("close_abort_start", close_abort_start);
   }
 } registration;
 }  // namespace
