@@ -725,6 +725,13 @@ testbench or test, or a failed build) is an error whatever it expects.
        SND.NXT that the result leaves. Every page returns, the session
        reopens each round, and both REFUSED and SENT must occur for each
        command.
+   * - ``abort_peer_rst``
+     - ABORT written from 12 cycles before to 12 cycles after an exact peer
+       RST enters. Either the ABORT succeeds, one RST at SND.NXT leaves and
+       the peer's RST drops as STATE, or it is refused with STATE, nothing
+       is sent and one PEER_RST record is raised. Both must occur, and the
+       drop counters, records and readback must agree with the branch
+       taken.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,

@@ -618,6 +618,80 @@ static void close_abort_start(Bench& bench) {
   bench.finish();
 }
 
+// ABORT written from 12 cycles before to 12 after an exact peer RST enters. The session engine
+// takes one of them first. Either the ABORT succeeds, one RST at SND.NXT leaves and the peer's RST
+// drops as STATE, or the ABORT is refused with STATE, nothing is sent and one PEER_RST record is
+// raised. Both branches must occur, and the model follows the branch the refusal code shows.
+static void abort_peer_rst(Bench& bench) {
+  bring_up(bench, {0});
+  command_warnings(bench);
+  int accepted = 0, refused = 0;
+  for (int k = -12; k <= 12; k++) {
+    uint32_t snd_nxt = bench.model.sessions[0].snd_nxt;
+    size_t mark = bench.tx_log.size();
+    int peer_rst_before = bench.expected_exceptions[reg::kExcPeerRst];
+    bench.host.write(reg::kSession, 0);
+    bench.expected_rst[0] = {snd_nxt};
+    Frame rst = bench.peer.make_segment(0, kRst | kAck, {});
+    uint64_t beats = (build_frame(rst).size() + 7) / 8;
+    uint64_t target = bench.cycle + 40;
+    Host::Access access{true, reg::kCommand, (uint32_t)reg::kCmdAbort};
+    if (k < 0) {
+      run_to(bench, target + k);
+      bench.host.issue(&access);
+    }
+    run_to(bench, target - beats + 1);
+    bench.peer.send_frame(0, rst, 0);
+    bench.peer.session(0).state = Peer::kClosed;
+    if (k >= 0) {
+      run_to(bench, target + k);
+      bench.host.issue(&access);
+    }
+    bench.run_until([&] { return access.done; }, 500, "ABORT write");
+    uint32_t status = 0;
+    bench.run_until(
+        [&] {
+          status = bench.host.read(reg::kCmdStatus);
+          return !reg::status_busy(status) && reg::status_done(status);
+        },
+        5000, "ABORT end");
+    bench.settle(200);
+    int code = reg::status_refuse(status);
+    std::vector<size_t> rsts = frames_of(bench, 0, mark, is_rst);
+    if (code == reg::kRefuseNone) {
+      accepted++;
+      if (rsts.size() != 1 || bench.tx_log[rsts[0]].seq != snd_nxt)
+        bench.fail("ABORT at %d taken: %zu RSTs, expected one at SEQ %u", k, rsts.size(), snd_nxt);
+      // The engine closed on the ABORT, so the peer's RST found a CLOSED session
+      if (bench.expected_exceptions[reg::kExcPeerRst] == peer_rst_before + 1) {
+        bench.expected_exceptions[reg::kExcPeerRst]--;
+        bench.model.drop_counts[kDropState]++;
+      }
+    } else {
+      refused++;
+      if (code != reg::kRefuseState) bench.fail("ABORT at %d: refusal %d, expected STATE", k, code);
+      bench.expected_exceptions[reg::kExcCmdRefused]++;
+      if (!rsts.empty()) bench.fail("ABORT at %d refused, but %zu RSTs were sent", k, rsts.size());
+    }
+    bench.expected_rst[0].clear();
+    if (bench.model.sessions[0].state != kClosed) bench.fail("ABORT at %d: model not CLOSED", k);
+    bench.check_session(0, "ABORT against a peer RST");
+    check_drop_counters(bench, "ABORT against a peer RST");
+
+    SessionSetup setup = bench.default_setup(0);
+    setup.engine.isn += 0x00100000u * (uint32_t)(k + 20);
+    setup.peer.isn += 0x00200000u * (uint32_t)(k + 20);
+    bench.configure_session(0, setup);
+    bench.command(0, reg::kCmdOpen);
+    bench.run_until([&] { return bench.model.sessions[0].state == kEstablished && bench.ready_all(0); }, 20000,
+                    "reopen");
+    run_order(bench, make_order(bench, 0, 1, 3), 60);
+  }
+  printf("%d ABORTs taken, %d refused\n", accepted, refused);
+  if (!accepted || !refused) bench.fail("the sweep did not reach both orders");
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
@@ -627,6 +701,7 @@ struct Register {
     register_test("session_reuse", session_reuse);
     register_test("readback_traffic", readback_traffic);
     register_test("close_abort_start", close_abort_start);
+    register_test("abort_peer_rst", abort_peer_rst);
   }
 } registration;
 }  // namespace
