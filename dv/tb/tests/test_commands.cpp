@@ -188,9 +188,14 @@ static void abort_open_rst(Bench& bench) {
     bench.peer.engine_filter = [&](int session, Frame& f) {
       return session == s && (f.flags & kRst) ? Peer::kDrop : Peer::kPass;
     };
+    // OPEN may wait for the owed RST, so the MAC is released 40 cycles after the write
+    uint64_t release = bench.cycle + 50;
+    bench.before_edge = [&] {
+      if (bench.cycle >= release) bench.mac_tx.hold = false;
+    };
     bench.command(s, reg::kCmdOpen);
-    bench.run(40);
-    bench.mac_tx.hold = false;
+    bench.run_until([&] { return !bench.mac_tx.hold; }, 100, "MAC release");
+    bench.before_edge = nullptr;
     bench.run_until([&] { return bench.model.sessions[s].state == kEstablished && bench.ready_all(s); }, 20000,
                     "handshake after reopening");
     bench.settle(100);
