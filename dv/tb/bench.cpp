@@ -160,9 +160,9 @@ void Bench::reset(int cycles) {
     expected_rst[s].clear();
     old_rst[s].clear();
     abort_done[s] = 0;
-    una_history_[s].clear();
     fast_owed[s] = false;
     close_published[s] = 0;
+    una_history_[s].clear();
   }
   orders.clear();
   order_frame_ = -1;
@@ -221,7 +221,7 @@ void Bench::on_rx_frame(const MacRx::Entered& entered) {
     snd_una_moved_[out.session] = entered.last_cycle;
     auto& history = una_history_[out.session];
     history.push_back({entered.last_cycle, una_before[out.session]});
-    if (history.size() > 64) history.pop_front();
+    if (history.size() > 16) history.pop_front();
   }
   if (out.reset) expected_exceptions[reg::kExcPeerRst]++;
   if (out.owed & kOweRst) expected_rst[out.session].push_back(out.rst_seq);
@@ -648,21 +648,21 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
         }
     }
     // A retransmission decided just before an ACK moved SND.UNA can still send the segment that
-    // ACK covered. Its bytes were checked above.
-    // Several ACKs can enter between the request and beat 0, so the request may carry any
-    // SND.UNA that was current within the window.
+    // ACK covered. Several ACKs may have entered since the decision, some of them while the frame
+    // was on the wire, so the segment must only have been unacknowledged before one of them.
     uint32_t end = f.seq + (uint32_t)f.payload.size();
-    uint32_t request_una = old_snd_una_[s];
-    for (auto& [replaced, value] : una_history_[s])
-      if (replaced + kStaleRetransmitCycles >= cycle_of_frame) {
-        request_una = value;
-        break;
-      }
-    if (!match && seq_le(end, m.snd_una) && seq_ge(f.seq, request_una) &&
-        cycle_of_frame <= snd_una_moved_[s] + kStaleRetransmitCycles) {
+    bool recently_covered = false;
+    for (auto& [entered, before] : una_history_[s])
+      if (cycle_of_frame <= entered + kStaleRetransmitCycles && seq_ge(f.seq, before)) recently_covered = true;
+    if (!match && seq_le(end, m.snd_una) && recently_covered) {
       stale_retransmissions++;
       note("session %d: retransmission of SEQ %u acknowledged %lld cycles before its first beat", s, f.seq,
            (long long)(cycle_of_frame - snd_una_moved_[s]));
+      for (size_t i = 0; i < f.payload.size(); i++)
+        if (m.committed_at(f.seq + (uint32_t)i) != f.payload[i]) {
+          fail("session %d: retransmitted byte at SEQ %u differs from the committed stream", s, f.seq + (uint32_t)i);
+          break;
+        }
       return;
     }
     if (!match) {
