@@ -9,7 +9,25 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes.
+Every unit testbench passes. Three top-level tests fail:
+
+* ``abort_build_rst``. BUILD written at once after an ABORT in
+  SYN-RECEIVED that landed before the SYN-ACK rebuild loses the owed RST
+  (23 of 48 rounds on seed 1). No RST reaches the old peer within 10,000
+  cycles, with or without new peer addresses, and the next OPEN then
+  drops it. RFC 9293 section 3.10.5 sends it to the old peer.
+* ``abort_open_rst``. OPEN written at once after an ABORT drops the RST
+  owed by the old connection, behind the SYN-ACK rebuild of an ABORT in
+  SYN-RECEIVED (27 of 48 rounds) and behind a MAC holding ``tready`` low
+  (4 of 4). The interface specification allows the drop, but RFC 9293
+  section 3.10.5 sends the RST, and the test follows the RFC.
+* ``close_abort_start``. Of the ten ABORTs whose order on the same
+  session ends SENT, the five written 6 to 11 cycles after the start send
+  the RST at the SND.NXT from before that commit (64 short on seed 1),
+  although the order frame left. RFC 9293 section 3.10.5 sends the RST at
+  SND.NXT, and the peer drops this one as out of window.
+  ``dr7_close_commit`` accepts either SEQ, so it did not catch it. ABORTs
+  from 12 cycles on carry the right SEQ.
 
 ``e2e_basic`` has not run on the netlist after two attempts, so ``make
 gate`` does not finish. A flat Verilator build never finished, and
@@ -68,8 +86,11 @@ Targets not yet met or not measured
   and the session engine come first (``loss_recovery``).
 * The fuzz target of 200,000 frames is checked outside CI by
   ``make -C dv/tb fuzz-long`` on seeds 1 and 2, which both pass, and seed
-  3 passed one run of the same length. CI runs seeds 1 and 2 at 15,000
-  frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
+  3 passed one run of the same length. Since mutated frames can sit
+  anywhere in a batch, each of the three seeds has passed one such run,
+  with about 30,000 frames right behind a mutated frame of their session
+  and about 1,550 segments delivered from a stale prediction per run. CI
+  runs seeds 1 and 2 at 15,000 frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
   peer RST entered 6 cycles before session 0's RTO retransmission of a
   24-byte segment started. The engine had granted that retransmission
   before the RST took effect and sent it whole, as specified, but the
@@ -166,8 +187,10 @@ Weaknesses
   waiting when the session closes from SYN-SENT is dropped at the next
   OPEN instead of being sent, because CLOSED lets a RST use the SYN slot
   only once it holds the agreed options.
-* The fuzz test keeps a session's mutated frame last in its batch,
-  because the model does not predict which later segment of the session
-  delivery would start from after a failed one. A failed segment followed
-  back to back by a valid one of the same session is covered only by
-  ``dr6_stale_overlap``.
+* The specification gives no verdict latency, and it does not say whether
+  delivery sends a segment that its flags already fail or where the
+  prediction goes after a frame that the parser drops once its header has
+  been seen. Where these choices change what a later segment of the
+  session does, the fuzz model keeps both outcomes and follows the one
+  the strategy stream shows, so they are checked against the invariants
+  and the drop counters but not against one fixed rule.
