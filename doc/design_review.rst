@@ -399,7 +399,7 @@ fail, and does.
        owed and has a slot or a pending build to leave from. The rebuild
        runs first and the RST leaves from it.
      - ``dv/unit/conn_mgr`` (OPEN with a RST owed, OPEN behind a held
-       RST), assertion ``a_cmd_build_after_rst``
+       RST), assertion ``a_cmd_build_after_rst``, ``abort_open_rst``
    * - DR-39
      - The same ABORT followed by BUILD with new addresses. BUILD's build
        runs first, the old rebuild after it sets ``synack_ready``, and the
@@ -408,7 +408,7 @@ fail, and does.
      - BUILD waits like OPEN, and its build cancels a rebuild left by the
        last connection, so its build is the last one of the slot.
      - ``dv/unit/conn_mgr`` (BUILD with a RST owed, BUILD with a rebuild
-       pending)
+       pending), ``abort_build_rst``
    * - DR-40
      - A RST granted and then cut by an order is not in ``rst_reg``
        between the grant and the end of its cut frame, so a hold on

@@ -9,18 +9,8 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. Three top-level tests fail:
+Every unit testbench passes. One top-level test fails:
 
-* ``abort_build_rst``. BUILD written at once after an ABORT in
-  SYN-RECEIVED that landed before the SYN-ACK rebuild loses the owed RST
-  (23 of 48 rounds on seed 1). No RST reaches the old peer within 10,000
-  cycles, with or without new peer addresses, and the next OPEN then
-  drops it. RFC 9293 section 3.10.5 sends it to the old peer.
-* ``abort_open_rst``. OPEN written at once after an ABORT drops the RST
-  owed by the old connection, behind the SYN-ACK rebuild of an ABORT in
-  SYN-RECEIVED (27 of 48 rounds) and behind a MAC holding ``tready`` low
-  (4 of 4). The interface specification allows the drop, but RFC 9293
-  section 3.10.5 sends the RST, and the test follows the RFC.
 * ``close_abort_start``. Of the ten ABORTs whose order on the same
   session ends SENT, the five written 6 to 11 cycles after the start send
   the RST at the SND.NXT from before that commit (64 short on seed 1),
