@@ -99,3 +99,10 @@ export PLACE_DENSITY     ?= 0.60
 export SKIP_CTS_REPAIR_TIMING   = 1
 export POST_CTS_TCL             = $(MTOE_HOME)/syn/cts_repair.tcl
 export MTOE_HOLD_BUFFER_PERCENT = 100
+
+# Hold margin
+# The timers' BC hold into the timed-end RAM's write data closed at zero in the
+# repair after global routing and came out 0.1 ps short after detailed
+# routing, so that unit's repairs aim a little above zero.
+MTOE_HOLD_MARGIN_timers = 10
+export HOLD_SLACK_MARGIN = $(or $(MTOE_HOLD_MARGIN_$(MTOE_UNIT)),0)
