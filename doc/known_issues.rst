@@ -9,7 +9,15 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes.
+Every unit testbench passes. One top-level test fails:
+
+* ``close_abort_start``. Of the ten ABORTs whose order on the same
+  session ends SENT, the five written 6 to 11 cycles after the start send
+  the RST at the SND.NXT from before that commit (64 short on seed 1),
+  although the order frame left. RFC 9293 section 3.10.5 sends the RST at
+  SND.NXT, and the peer drops this one as out of window.
+  ``dr7_close_commit`` accepts either SEQ, so it did not catch it. ABORTs
+  from 12 cycles on carry the right SEQ.
 
 ``e2e_basic`` fails on the netlist, so ``make gate`` fails, although the
 reset check passes. The harness now builds on the netlist (each unit is
@@ -73,13 +81,20 @@ Targets not yet met or not measured
   and the session engine come first (``loss_recovery``).
 * The fuzz target of 200,000 frames is checked outside CI by
   ``make -C dv/tb fuzz-long`` on seeds 1 and 2, which both pass, and seed
-  3 passed one run of the same length. CI runs seeds 1 and 2 at 15,000
-  frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
+  3 passed one run of the same length. Since mutated frames can sit
+  anywhere in a batch, each of the three seeds has passed one such run,
+  with about 30,000 frames right behind a mutated frame of their session
+  and about 1,550 segments delivered from a stale prediction per run. CI
+  runs seeds 1 and 2 at 15,000 frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
   peer RST entered 6 cycles before session 0's RTO retransmission of a
   24-byte segment started. The engine had granted that retransmission
   before the RST took effect and sent it whole, as specified, but the
   model had already dropped the segment when the RST entered. That was a
   testbench fault, and ``rst_before_rtx`` now covers the case.
+* Counter saturation and the carry into the high half of a 64-bit
+  counter are not checked by any test. Both need 2^32 count events, and
+  no testbench can preload a counter, so ``counter_census`` checks the
+  counts, the read rules and the low halves only.
 * Yosys's FSM extraction is switched off in the flow, because it does not
   finish on the session select in ``mtoe_rx_deliver``.
 
@@ -157,21 +172,20 @@ Weaknesses
   was handed to the session engine, does not stop the abort. An ACK of
   everything outstanding does, and with ``RETRY`` of 2 or more any
   advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
-* A RST owed by the old connection that is still waiting when the host
-  opens the session again is dropped, although RFC 9293 section 3.10.5
-  sends it. It waits that long only behind a long stream of orders of
-  other sessions, or after an ABORT in SYN-RECEIVED that lands before the
-  SYN-ACK rebuild when OPEN follows at once. The drop is covered by
-  ``dv/unit/tx_ctrl`` only, because no top-level test holds a RST back
-  that long.
-* BUILD does not cancel a SYN-ACK rebuild still pending from an ABORT in
-  SYN-RECEIVED that landed before it. That rebuild runs after BUILD's own
-  build, sets ``synack_ready`` and lets the owed RST out with the
-  addresses and ports that BUILD wrote, which belong to another peer if
-  BUILD changed them. OPEN rebuilds the slot again, so the next SYN is not
-  affected. No test covers it.
-* The fuzz test keeps a session's mutated frame last in its batch,
-  because the model does not predict which later segment of the session
-  delivery would start from after a failed one. A failed segment followed
-  back to back by a valid one of the same session is covered only by
-  ``dr6_stale_overlap``.
+* A SYN-ACK rebuild reads the session parameters current when it runs.
+  If the host writes new addresses for a session after an ABORT in
+  SYN-RECEIVED but before the rebuild of that connection has read them,
+  the owed RST leaves with the new addresses. The rebuild waits only for a
+  SYN retransmission in flight and for other pending builds, so the window
+  is short, but no rule keeps the host out of it.
+* A RST owed in SYN-SENT (the answer to an unacceptable ACK) that is still
+  waiting when the session closes from SYN-SENT is dropped at the next
+  OPEN instead of being sent, because CLOSED lets a RST use the SYN slot
+  only once it holds the agreed options.
+* The specification gives no verdict latency, and it does not say whether
+  delivery sends a segment that its flags already fail or where the
+  prediction goes after a frame that the parser drops once its header has
+  been seen. Where these choices change what a later segment of the
+  session does, the fuzz model keeps both outcomes and follows the one
+  the strategy stream shows, so they are checked against the invariants
+  and the drop counters but not against one fixed rule.

@@ -128,17 +128,39 @@ and a backed-off interval is about twice the first) rather than predicted
 to the cycle, because SRTT depends on when the peer's ACKs are decided.
 
 The model processes a received frame when its last beat enters the
-engine. The engine decides later, and delivery predicts RCV.NXT from the
-segments still in the session engine. That prediction equals the model's
-RCV.NXT as long as every earlier segment of the session still in flight
-is accepted. The fuzz test therefore sends frames in batches across four
-sessions, often back to back, where a session's mutated frame is the last
-of its batch and may follow one or two valid segments of the same session
-with no gap. Batches are 16 idle cycles apart, longer than a verdict, so
-the model's one-at-a-time view stays exact. Other tests that send
-segments of one session back to back only assert the invariants (good
-bytes are exactly the in-order stream) and the state after the traffic
-settles.
+engine, and it keeps delivery's predicted RCV.NXT beside the session
+state. The rule it follows is the one of the receive path. Delivery
+decides at the header: a segment whose data covers the prediction is sent
+from there, trimmed at the window edge, and the prediction moves to its
+end. Its bytes are good only if the session engine then finds that every
+check passes and that the SEQ it was delivered from equals RCV.NXT. A
+segment that fails, in the parser after its header or in the session
+engine, leaves RCV.NXT where it was and ends with a bad status beat. Its
+verdict sets the prediction back to RCV.NXT unless a younger segment of
+the session is already past its header. That younger segment is then
+delivered from the stale prediction, or not at all, and fails too.
+In-order data that was not delivered from RCV.NXT is dropped as
+OUT_OF_ORDER with a duplicate ACK. For example, A (SEQ 1000, 100 bytes,
+stale TSval) is followed back to back by B (SEQ 1000, 150 bytes). If A's
+verdict reaches delivery before B's header, B goes out from 1000 and is
+good. If B's header comes first, B goes out from 1100 (50 bytes) and is
+bad, RCV.NXT stays 1000, and B's verdict resets the prediction to 1000.
+
+The specification gives no verdict latency, so the fuzz test times the
+verdict of a delivered segment by its status beat. The verdict is taken
+to reach delivery in the cycle of that beat or up to two cycles before
+it. Where that leaves open whether the next header of the session came
+first, and always for a segment that sent no bytes, the model keeps both
+predictions. It takes each frame six cycles after its last beat, when
+the strategy stream shows how many bytes delivery sent for it. A
+segment's delivered range ends in the same place under either
+prediction, so that count tells which one delivery used, and a count
+that fits neither is an error. The fuzz generator can therefore put a
+mutated frame anywhere in a batch (see ``fuzz`` below). Other tests keep
+the simple view, in which every verdict reaches delivery before the next
+header, and those that send segments of one session back to back only
+assert the invariants (good bytes are exactly the in-order stream) and
+the state after the traffic settles.
 
 Delivery decides at header time from a predicted RCV.NXT, and the
 specification gives no verdict latency. When a stale segment is followed
@@ -177,9 +199,22 @@ Assumptions where the specification is open
   with a lookup entry as STATE, with no reply.
 * A retransmission is decided on the SND.UNA of its request, so it may
   still send a segment that an ACK covered just before its first beat.
-  The testbench accepts that for a segment that was the first
-  unacknowledged one before the latest ACK, when the frame starts at most
-  1,000 cycles after that ACK entered, and compares its bytes as usual.
+  The testbench accepts that for a segment that was not yet acknowledged
+  before one of the session's last 16 ACKs, when the frame starts at most
+  1,000 cycles after that ACK entered, and compares its bytes with the
+  committed stream. Several ACKs can enter between the decision and the
+  end of the frame (``hostile_flood`` seed 3 has one 33 cycles before the
+  first beat and one during the frame).
+* Delivery may hold back a segment that its flags already fail in a
+  synchronised state (no ACK, SYN or RST), or send it with a bad status.
+  The specification does not say, so the fuzz test accepts either and
+  follows the one the stream shows.
+* After a frame that the parser drops once its header has been seen, the
+  prediction may go back to where that header found it or to RCV.NXT. The
+  specification does not say, so the fuzz model keeps both open.
+* In-order data that was not delivered from RCV.NXT has no drop reason in
+  the specification. The model counts it as OUT_OF_ORDER with a duplicate
+  ACK, as for data beyond RCV.NXT.
 * A retransmission granted before a received segment closes its session
   is sent whole, as for a peer RST while a retransmission is sent. The
   model keeps the segments that the session held at the close, and the
@@ -200,6 +235,18 @@ Assumptions where the specification is open
 * A SYN-ACK without an MSS option gives a peer MSS of 536 (RFC 9293
   section 3.7.1). When window scaling is not in use the scale field of
   ``RB_PEER`` is not compared, because it may show the peer's offer.
+* INSERT of a key that a valid entry already holds is refused with
+  DUPLICATE, also when that entry is the session's own and when the
+  session has a valid entry of its own. The session commands table of the
+  interface specification gives DUPLICATE when the key is already in the
+  table and STATE when the entry is valid, with no order between the two,
+  and the register description names DUPLICATE only for a key that
+  another entry holds. The testbench takes the table's first rule.
+* A RST owed by a connection when OPEN of its session follows is the old
+  connection's (RFC 9293 section 3.10.5). The testbench checks it against
+  the old SEQ, IP ID and header and requires it before the new SYN. A
+  SYN-ACK whose first beat came before the ABORT read done is accepted as
+  granted before the close.
 * The specification gives no limit for unanswered keepalives.
   ``keepalive_abort`` expects the RETRY rule of the RTO, a RST and one
   RETRY_LIMIT record.
@@ -368,10 +415,16 @@ testbench or test, or a failed build) is an error whatever it expects.
        ethertype, VLAN, IP version, options, length and fragments, other
        protocols, bad data offset and options, out-of-window SEQ, future
        and old ACK, RST in window and exact, SYN, stale timestamps,
-       overlapping and out-of-order data, missing ACK. Four sessions take
-       batches of one to four frames, about half of them back to back, and
-       a mutated frame often follows valid data of its own session with no
-       gap, so the session engine forwards state between them. The session
+       overlapping and out-of-order data, missing ACK. A batch takes one
+       to four of the four sessions, and each of them gets one to three
+       frames, about half of all frames back to back. One or two of a
+       session's frames are mutated, in any position. A frame behind a
+       mutated one starts where the stream would go on or, as the peer's
+       retransmission, at the mutated frame's SEQ, so valid data often
+       arrives right behind a segment that fails and the session engine
+       forwards state between them. The test prints how many headers found
+       two predictions open and how many segments went out from a stale
+       one. The session
        states, the drop counters and the good bytes are compared with the
        model every 250 frames and at the end. Every error line names the
        seed, the frame indices of the batch and the last mutation.
@@ -668,6 +721,96 @@ testbench or test, or a failed build) is an error whatever it expects.
        With the stream held off, of 160 records the earliest 138 or more
        are delivered in order after release, and the rest are the newest
        and counted in ``EXC_DROPPED``.
+   * - ``counter_census``
+     - One run that gives every drop reason (15 malformed frames and eight
+       hostile segments), every order result, every frame kind, a refused
+       command and a RETRY_LIMIT record, so every exception code but
+       TEMPLATE is raised. Each ``DROP`` counter must equal the model's
+       count, ``RESULT`` the model's predicted results, ``TX_KIND`` the
+       frames sorted on the wire (exactly three DUPACK and two CHALLENGE,
+       and PROBE as the pure ACKs one below SND.UNA), ``RX_FRAMES``,
+       ``TX_FRAMES`` and ``RX_DELIVERED`` what crossed the ports and what
+       the model delivered, and every kind must occur. A second read of
+       each counter returns the same value, and the STATE_CHANGE records
+       follow the model's states.
+   * - ``exc_hold_mix``
+     - The stream held off while CMD_REFUSED, LATE_STROBE (commit and late
+       field), DEADLINE and ORDER_LENGTH records are raised one at a time,
+       152 in all with a peer RST last. Exactly the first 138 must come
+       out in order with their fields, ``EXC_DROPPED`` must read 14 twice,
+       and an order, peer data and the RST must be handled while the
+       queues are full. Records raised after the release come out and the
+       count stays.
+   * - ``exc_hold_tie``
+     - 137 records held, then a refused command and a refused order whose
+       commit raises LATE_STROBE, with the order started 0 to 23 cycles
+       after the command write. Exactly one of the two must be kept and
+       ``EXC_DROPPED`` must read 1 in every round, and the kept record may
+       change only once across the sweep.
+   * - ``hostile_flood``
+     - All 32 sessions established, CHACK 12. Within one block of 1,000
+       TSval ticks, 24 rounds of one frame per session at 10 Gb/s spacing,
+       half of them blind RSTs, SYNs and data with in-window and
+       out-of-window numbers, ACKs beyond SND.NXT or below SND.UNA -
+       MAX.SND.WND, and stale TSvals, while 80 orders run and two sessions
+       are closed by exact RSTs. Exactly 12 challenge ACKs must go out
+       for the 143 challenged segments of all sessions, and 8 for 8 RSTs
+       on 8 sessions in the next block. Every order must be SENT, every
+       byte the peers sent must be good, every state and drop counter must
+       match the model, ``RX_FRAMES_LO`` polled throughout never goes
+       back, and the receive latency and start-to-wire targets must hold.
+   * - ``abort_build_rst``
+     - ABORT in SYN-RECEIVED 0 to 47 cycles after a crossed SYN entered,
+       then BUILD at once, in half of the rounds after new peer addresses
+       and ports were written. Exactly one RST at the old SND.NXT must
+       reach the old peer within 10,000 cycles of BUILD, nothing may reach
+       the new peer, and the next OPEN must use BUILD's slot and carry an
+       order. At least one ABORT must land before the SYN-ACK.
+   * - ``abort_open_rst``
+     - A RST owed by the old connection when OPEN of the session is
+       written at once, with the next ISN staged before the ABORT. It is
+       held back by the SYN-ACK rebuild of an ABORT 0 to 47 cycles after a
+       crossed SYN, and in four more rounds by a MAC that holds ``tready``
+       low behind a window update of another session. Exactly one RST at
+       the old SND.NXT, with the old connection's IP ID and header, must
+       leave before the new SYN, and the new connection must carry an
+       order.
+   * - ``insert_keys``
+     - INSERT of a key that a valid entry holds: the session's own key on
+       an established and on a closed session, another session's key on a
+       session with its own entry, and a held key on a session without one.
+       Each is refused with DUPLICATE and one CMD_REFUSED record (opcode,
+       code, data 0, in order), and peer data still reaches the session
+       that owns the key. A fresh key is then taken and its session opens.
+   * - ``session_reuse``
+     - A session closed through TIME-WAIT keeps its entry, so a segment of
+       its 4-tuple drops as STATE, and after DELETE as NO_SESSION, with no
+       answer. The session then opens on a new 4-tuple, the old one still
+       drops, and another session takes the freed key over and carries an
+       order and peer data. Drop counters follow the model.
+   * - ``readback_traffic``
+     - 60 READBACKs of sessions with orders and peer data in flight on four
+       sessions. Each snapshot must be ESTABLISHED with SND.UNA <= SND.NXT
+       <= SND.UNA + SND.WND, SND.NXT an order boundary that includes every
+       commit the model saw two cycles before the command write, SND.UNA
+       and RCV.NXT values the model held by the command's end, and no field
+       going back. At least a quarter of the snapshots must meet a field
+       that moved during the command.
+   * - ``close_abort_start``
+     - CLOSE written from 4 cycles before to 10 cycles after an order start
+       on the same session, and ABORT from 14 before to 16 after. The order
+       ends REFUSED, SENT or (ABORT only) STATE, a good order frame leaves
+       exactly when it is SENT, and the FIN or the one RST carries the
+       SND.NXT that the result leaves. Every page returns, the session
+       reopens each round, and both REFUSED and SENT must occur for each
+       command.
+   * - ``abort_peer_rst``
+     - ABORT written from 12 cycles before to 12 cycles after an exact peer
+       RST enters. Either the ABORT succeeds, one RST at SND.NXT leaves and
+       the peer's RST drops as STATE, or it is refused with STATE, nothing
+       is sent and one PEER_RST record is raised. Both must occur, and the
+       drop counters, records and readback must agree with the branch
+       taken.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -1157,6 +1300,27 @@ Measured targets
      - ``host_misc``
      - Records delivered after release and EXC_DROPPED, of 160 raised.
      - 138 held, 22 dropped
+   * - Exception queues, mixed records
+     - the first 138 held
+     - ``exc_hold_mix``
+     - Records delivered after release against the order raised.
+     - 138 held, 14 dropped of 152
+   * - Receive latency under attack
+     - 4 cycles
+     - ``hostile_flood``
+     - As ``rx_latency``, for every peer segment during the flood.
+     - 3 (349 segments)
+   * - Start to wire under attack
+     - 2 cycles
+     - ``hostile_flood``
+     - Orders started with ``m_mac_tx_tvalid`` low in t and t+1.
+     - 2 (14 orders), up to 16 behind a frame
+   * - Challenge ACKs across sessions
+     - CHACK (12) per block
+     - ``hostile_flood``
+     - Challenge ACKs for challenged segments on all 32 sessions, and for
+       8 RSTs on 8 sessions in the next block.
+     - 12 of 143, 8 of 8
    * - Reclaim
      - none given
      - ``page_limits``
@@ -1339,8 +1503,8 @@ received frame and every transmitted frame from fuzz frame N on.
 Status
 ------
 
-Every test in the list passes except ``axil_unaligned``, which is marked
-``fail`` and stands in the known issues.
+Every test in the list passes except ``close_abort_start``, which is
+marked ``fail`` and stands in the known issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
@@ -1348,7 +1512,8 @@ fuzz seed of the list. ``make coverage`` meets both line and branch
 targets and hits all 99 cover points (see Coverage results above).
 
 These are not yet checked at the top level: a carry into the high half of
-a 64-bit counter, a SESSION refusal (the register cannot hold a session
+a 64-bit counter, the 32-bit counters and ``EXC_DROPPED`` sticking at
+0xFFFFFFFF, a SESSION refusal (the register cannot hold a session
 number above 31), window-probe backoff when the peer answers the probes,
 and the reclaim and list-return latencies, which the specification does
 not bound.
