@@ -18,6 +18,12 @@ work=$build/gate_$size
 mkdir -p "$work"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models="$(ls "$cells"/asap7sc7p5t_*_RVT_*.v | tr "\n" " ")$cells/empty.v"
+
+# Verilator updates the output of the shipped flop UDP at once, so a flop
+# can take the new value of the flop that feeds it in the same edge. Its
+# builds use the flow's dff.v and our DFFHQx4 model in place of the SEQ file.
+verilator_models="$(ls "$cells"/asap7sc7p5t_*_RVT_*.v | grep -v _SEQ_ | tr "\n" " ")"
+verilator_models="$verilator_models$cells/empty.v $cells/dff.v $root/dv/gate/dff_model.v"
 macros=$(sed "s|^|$root/|" "$root/dv/macros/macros.f" | tr "\n" " ")
 
 if [ "$size" = small ]; then
@@ -26,6 +32,18 @@ else
   params=""
 fi
 status=0
+
+# Our flop model against the shipped cell in Icarus
+sed 's/DFFHQx4_ASAP7_75t_R/dff_model/' "$root/dv/gate/dff_model.v" > "$work/dff_model.v"
+iverilog -g2005 -s dff_model_tb -o "$work/dff_model.vvp" "$root/dv/gate/dff_model_tb.v" \
+  "$work/dff_model.v" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" > "$work/dff_model_iverilog.log" 2>&1 || {
+  tail -n 20 "$work/dff_model_iverilog.log"
+  echo "FAIL: Icarus did not compile the flop model check"
+  exit 1
+}
+vvp -n "$work/dff_model.vvp" > "$work/dff_model.log" 2>&1 || true
+tail -n 3 "$work/dff_model.log"
+grep -q '^PASS' "$work/dff_model.log" || status=1
 
 # Reset from X in Icarus
 iverilog -g2005 -I"$root/rtl" $params -s reset_x_tb -o "$work/reset_x.vvp" \
@@ -64,7 +82,7 @@ for unit in $(cat "$split/units.txt"); do
   /usr/bin/time -a -o "$work/units.time" -f "$unit build_seconds %e peak_process_kb %M" \
     verilator --cc --lib-create "$unit" --top-module "$unit" -Mdir "$obj" --build -j "$jobs" \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 \
-    "$root/dv/gate/netlist.vlt" "$split/$unit.v" $models $macros > "$obj/build.log" 2>&1 || {
+    "$root/dv/gate/netlist.vlt" "$split/$unit.v" $verilator_models $macros > "$obj/build.log" 2>&1 || {
     tail -n 20 "$obj/build.log"
     echo "FAIL: Verilator did not build unit $unit of the netlist"
     exit 1
@@ -79,7 +97,7 @@ cat "$work/units.time"
 # gone from the netlist.
 /usr/bin/time -o "$work/verif_build.time" -f "top build_seconds %e peak_process_kb %M" \
   make -C "$root/dv/tb" tb BUILD="$work/verif" JOBS="$jobs" CHECKERS= COPT=-O0 \
-  RTL="$split/mtoe_top.v $wrappers $models $libraries" EXTRA_VFLAGS="$root/dv/gate/netlist.vlt" || {
+  RTL="$split/mtoe_top.v $wrappers $verilator_models $libraries" EXTRA_VFLAGS="$root/dv/gate/netlist.vlt" || {
   echo "FAIL: the Verilator harness did not build on the netlist"
   exit 1
 }
