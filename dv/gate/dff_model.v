@@ -1,4 +1,4 @@
-// Verilator updates the shipped UDP flop at once, so we model it like the flow's dff.v
+// The shipped UDP flop updates at once under Verilator, so we model it like the flow's dff.v
 `timescale 1ns / 10ps
 module DFFHQx4_ASAP7_75t_R (
     Q,
