@@ -46,14 +46,17 @@ tail -n 3 "$work/dff_model.log"
 grep -q '^PASS' "$work/dff_model.log" || status=1
 
 # Reset from X in Icarus
-iverilog -g2005 -I"$root/rtl" $params -s reset_x_tb -o "$work/reset_x.vvp" \
+/usr/bin/time -o "$work/reset_x.time" -f "icarus compile_seconds %e peak_process_kb %M" \
+  iverilog -g2005 -I"$root/rtl" $params -s reset_x_tb -o "$work/reset_x.vvp" \
   "$root/dv/gate/reset_x_tb.v" "$netlist" $models $macros > "$work/iverilog.log" 2>&1 || {
   tail -n 20 "$work/iverilog.log"
   echo "FAIL: Icarus did not compile the netlist"
   exit 1
 }
-vvp -n "$work/reset_x.vvp" > "$work/reset_x.log" 2>&1 || true
+/usr/bin/time -a -o "$work/reset_x.time" -f "icarus run_seconds %e peak_process_kb %M" \
+  vvp -n "$work/reset_x.vvp" > "$work/reset_x.log" 2>&1 || true
 tail -n 12 "$work/reset_x.log"
+cat "$work/reset_x.time"
 grep -q '^PASS' "$work/reset_x.log" || status=1
 
 # The harness is sized for 32 sessions, so only the full-size netlist runs
@@ -102,7 +105,9 @@ cat "$work/units.time"
   exit 1
 }
 cat "$work/verif_build.time"
-python3 "$root/dv/scripts/run_tests.py" --tb "$work/verif/mtoe_tb" --out "$work/verif/run" \
+/usr/bin/time -o "$work/e2e_basic.time" -f "e2e_basic seconds %e peak_process_kb %M" \
+  python3 "$root/dv/scripts/run_tests.py" --tb "$work/verif/mtoe_tb" --out "$work/verif/run" \
   --only e2e_basic --seed 1 --timeout 0 || status=1
+cat "$work/e2e_basic.time"
 
 exit $status

@@ -1,4 +1,4 @@
-// Shipped DFFHQx4 against the project's model, in chains of flops on one clock
+// Shipped DFFHQx4 against our model, in chains of flops on one clock
 `timescale 1ns / 10ps
 module dff_model_tb;
   localparam STAGES = 4;
@@ -6,31 +6,60 @@ module dff_model_tb;
 
   reg clk;
   reg d;
-  wire [STAGES-1:0] shipped_q;
-  wire [STAGES-1:0] model_q;
   integer seed;
   integer edge_count;
   integer errors;
 
   // Two shift registers fed by the same D
-  wire [STAGES-1:0] shipped_d = {shipped_q[STAGES-2:0], d};
-  wire [STAGES-1:0] model_d = {model_q[STAGES-2:0], d};
+  // Stages are joined by scalar nets, because Icarus shows a same-edge
+  // race between flops only when Q drives D directly, not through a
+  // vector bit.
+  wire shipped_q0, shipped_q1, shipped_q2, shipped_q3;
+  wire model_q0, model_q1, model_q2, model_q3;
+  wire [STAGES-1:0] shipped_q = {shipped_q3, shipped_q2, shipped_q1, shipped_q0};
+  wire [STAGES-1:0] model_q = {model_q3, model_q2, model_q1, model_q0};
 
-  genvar i;
-  generate
-    for (i = 0; i < STAGES; i = i + 1) begin : g_stage
-      DFFHQx4_ASAP7_75t_R u_shipped (
-          .Q  (shipped_q[i]),
-          .D  (shipped_d[i]),
-          .CLK(clk)
-      );
-      dff_model u_model (
-          .Q  (model_q[i]),
-          .D  (model_d[i]),
-          .CLK(clk)
-      );
-    end
-  endgenerate
+  DFFHQx4_ASAP7_75t_R u_shipped0 (
+      .Q  (shipped_q0),
+      .D  (d),
+      .CLK(clk)
+  );
+  DFFHQx4_ASAP7_75t_R u_shipped1 (
+      .Q  (shipped_q1),
+      .D  (shipped_q0),
+      .CLK(clk)
+  );
+  DFFHQx4_ASAP7_75t_R u_shipped2 (
+      .Q  (shipped_q2),
+      .D  (shipped_q1),
+      .CLK(clk)
+  );
+  DFFHQx4_ASAP7_75t_R u_shipped3 (
+      .Q  (shipped_q3),
+      .D  (shipped_q2),
+      .CLK(clk)
+  );
+
+  dff_model u_model0 (
+      .Q  (model_q0),
+      .D  (d),
+      .CLK(clk)
+  );
+  dff_model u_model1 (
+      .Q  (model_q1),
+      .D  (model_q0),
+      .CLK(clk)
+  );
+  dff_model u_model2 (
+      .Q  (model_q2),
+      .D  (model_q1),
+      .CLK(clk)
+  );
+  dff_model u_model3 (
+      .Q  (model_q3),
+      .D  (model_q2),
+      .CLK(clk)
+  );
 
   initial begin
     seed = 1;
@@ -38,20 +67,20 @@ module dff_model_tb;
     clk = 0;
     d = $random(seed);
 
+    // D changes in the low phase, away from both clock edges
     for (edge_count = 1; edge_count <= EDGES; edge_count = edge_count + 1) begin
-      #5 clk = 1;
+      #3 clk = 1;
       #1;
 
       // Stage k holds a known value from edge k + 1 on
-      if (shipped_q !== model_q ||
-          (edge_count >= STAGES && ^{shipped_q, model_q} === 1'bx)) begin
+      if (shipped_q !== model_q || (edge_count >= STAGES && ^{shipped_q, model_q} === 1'bx)) begin
         errors = errors + 1;
         if (errors <= 10)
           $display("edge %0d: shipped Q %b, model Q %b", edge_count, shipped_q, model_q);
       end
 
       #4 clk = 0;
-      d = $random(seed);
+      #2 d = $random(seed);
     end
 
     if (errors == 0) $display("PASS dff model: %0d edges, %0d stages", EDGES, STAGES);
