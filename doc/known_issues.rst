@@ -19,21 +19,6 @@ Every unit testbench passes. One top-level test fails:
   ``dr7_close_commit`` accepts either SEQ, so it did not catch it. ABORTs
   from 12 cycles on carry the right SEQ.
 
-``e2e_basic`` fails on the netlist, so ``make gate`` fails, although the
-reset check passes. The harness now builds on the netlist (each unit is
-verilated on its own into a library, and the top level reads only the
-wrappers) and the test runs to its end. Verilator 5.052, however,
-updates the output of the flop cell's sequential UDP at once, so a flop
-fed by another flop on the same clock can take that flop's new value in
-the same edge. In ``mtoe_timers`` this corrupts the session number in
-the scan pipeline, an RTO expiry is raised 36 cycles after the SYN, and
-the engine sends a RST at the retry limit (``unexpected RST`` at cycle
-648). The same port traffic replayed into that unit alone gives the
-RTL's outputs in every cycle under Icarus, and the harness passes with
-the other 13 units from the netlist and ``mtoe_timers`` from the RTL.
-Closing this needs a Verilator whose sequential UDPs update like
-nonblocking assignments, or an event-driven simulator under the harness.
-
 Targets not yet met or not measured
 -----------------------------------
 

@@ -1394,9 +1394,14 @@ Gate-level check
 
 ``make gate`` runs outside CI on the netlist that ``make synth`` writes,
 with the ASAP7 standard-cell models shipped with OpenROAD-flow-scripts
-and the macro models in ``dv/macros``. It has two parts, and both must
+and the macro models in ``dv/macros``. It has three parts, and all must
 pass.
 
+* Flop model in Icarus. ``dv/gate/dff_model_tb.v`` drives two chains of
+  4 flops from the same random D for 100,000 clock edges, one chain of
+  the shipped ``DFFHQx4_ASAP7_75t_R`` and one of our model of it
+  (below). Q of every stage must match at every edge, and every stage
+  must be known from edge 4 on.
 * Reset from X in Icarus. ``dv/gate/reset_x_tb.v`` holds every input
   but the clock and reset at zero, asserts reset for 4 cycles from an
   all-unknown state and then runs 200 cycles. Every control output
@@ -1409,10 +1414,72 @@ pass.
   signals that the netlist no longer has. Everything the test checks
   against the reference model and tshark stays on.
 
-The only flop in the netlist is ``DFFHQx4``, whose model is a sequential
-UDP with a specify block. The specify blocks only carry zero delays, so
-Icarus's "sorry" messages about ``ifnone`` edge paths and Verilator's
-SPECIFYIGN warnings can be ignored.
+``NETLIST=file`` runs the check on another netlist, and ``BUILD`` (or
+``SYN_BUILD``) moves the work folder, for example
+``make gate JOBS=2 BUILD=build/gate NETLIST=$PWD/old/1_2_yosys.v``.
+
+Cell models
+~~~~~~~~~~~
+
+The only flop in the netlist is ``DFFHQx4_ASAP7_75t_R`` (31,012 of them).
+Its shipped model, in ``asap7sc7p5t_SEQ_RVT_TT_220101.v``, is a
+sequential UDP (``altos_dff``) with a specify block of zero delays.
+Icarus simulates it as intended, so the two Icarus parts read every
+shipped cell file unchanged. Verilator 5.052 does not. It turns the UDP
+into a clocked block whose output is updated at once, as if by a
+blocking assignment, so a flop whose D input comes from another flop on
+the same clock can take that flop's new value in the same edge. With the
+shipped model, ``e2e_basic`` failed in the scan pipeline of
+``mtoe_timers`` (``u_scan.scan_session`` took the new value of
+``u_scan.scan1_session_reg``), which raised an RTO expiry 36 cycles
+after the SYN and ended in a RST at the retry limit.
+
+The Verilator builds therefore leave out the SEQ file and read two
+models in its place:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - File
+     - Cells
+   * - ``$FLOW_HOME/platforms/asap7/verilog/stdcell/dff.v``
+     - ``DFFHQNx1`` to ``DFFHQNx3``, the flow's own Verilator models
+       (``QN <= ~D`` on the rising edge)
+   * - ``dv/gate/dff_model.v``
+     - ``DFFHQx4``, ours in the same style (``Q <= D`` on the rising edge)
+
+Every other shipped file (``AO``, ``INVBUF``, ``OA``, ``SIMPLE`` and
+``empty.v``) is read unchanged. The netlist uses no other sequential
+cell, so nothing else of the SEQ file is missed.
+
+The flop model check compiles the text of ``dv/gate/dff_model.v`` with
+only the module name changed. D changes in the low phase of the clock,
+away from both edges, and the stages of each chain are joined by scalar
+nets, because Icarus shows a same-edge race between two flops only when
+Q drives D directly. Wrong models fail it as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Model put in place of ``dv/gate/dff_model.v``
+     - Edges that differ, of 100,000
+   * - ``Q = D``, blocking like Verilator's UDP
+     - 81,353
+   * - ``Q <= ~D``
+     - 100,000
+   * - ``Q <= D`` on the falling edge
+     - 93,765
+   * - ``Q <= D`` on any change of CLK or D
+     - 87,576
+
+The specify blocks only carry zero delays, so Icarus's "sorry" messages
+about ``ifnone`` edge paths and Verilator's SPECIFYIGN warnings can be
+ignored.
+
+Build
+~~~~~
 
 Flattened, the netlist does not get through Verilator, because its module
 inlining pass, faced with up to 35,000 instances of one cell type, does
@@ -1426,59 +1493,53 @@ and the 14 wrappers, so the top-level step never reads a unit body. The
 C++ is compiled at ``-O0``, which is several times faster than ``-O2``
 on code of this size.
 
+Results
+~~~~~~~
+
 .. list-table::
    :header-rows: 1
    :widths: 34 22 22 22
 
-   * - Run on the netlist of ``make synth``
+   * - Step of ``make gate``
      - Result
      - Wall time
      - Peak memory
+   * - Flop model check in Icarus
+     - pass
+     - 1 s
+     - not measured
    * - Icarus compile and reset from X
      - pass
-     - 1.3 min
-     - 2.7 GB
+     - 27 s and 34 s
+     - 2.7 GB (compile)
    * - Verilator, 14 unit libraries, one at a time
      - built
-     - 14.4 min in all, 3.2 min for ``mtoe_tx_spec``
-     - 1.2 GB (``mtoe_tx_spec``)
+     - 9.0 min in all, 1.9 min for ``mtoe_tx_spec``
+     - 1.0 GB (``mtoe_tx_spec``)
    * - Verilator, harness on the top wiring and the wrappers
      - built
-     - 59 s
+     - 57 s
      - 0.3 GB
-   * - ``e2e_basic`` seed 1, 10,416 cycles
-     - fail
-     - 221 s
-     - not measured
+   * - ``e2e_basic`` seed 1, 8,413 cycles
+     - pass
+     - 13 s
+     - 0.15 GB
 
-The figures are from ``make gate`` on the netlist of 261,816 cells, on
-the 8-core machine shared with two layout runs, with JOBS=2. The whole
-run took 20.4 min. The peak memory of a step is that of its largest
-single process.
+The figures are from ``make gate`` on the ``make synth`` netlist of
+261,816 cells, on the 8-core machine shared with two layout runs, with
+JOBS=2. The whole run took 11.2 min. The peak memory of a step is that of
+its largest single process.
+
+To see that our flop model is what makes ``e2e_basic`` pass, the library
+of ``mtoe_timers`` was rebuilt on the shipped SEQ file and linked with
+the other 13 unit libraries of the same run. The test then fails again,
+with an unexpected RST at cycle 667.
 
 To see that the reset check can fail, ``mtoe_rx_deliver`` was
 resynthesized from the RTL with the handshake qualification of
 ``m_strat_tlast`` and ``m_strat_tuser`` taken out and put in place of
 its module in the netlist. The check then reports both outputs unknown
 in each of the 200 cycles after reset.
-
-``e2e_basic`` fails because of the way Verilator 5.052 simulates the
-flop model, not because of the netlist. Verilator turns the UDP into a
-clocked block whose output is updated at once, as if by a blocking
-assignment, so a flop whose D input comes from another flop on the same
-clock can take that flop's new value in the same edge. In the failing
-run this happens in the scan pipeline of ``mtoe_timers``
-(``u_scan.scan_session`` takes the new value of
-``u_scan.scan1_session_reg``), the unit raises an RTO expiry 36 cycles
-after the SYN, and the session engine ends with a RST at the retry
-limit. Two checks place the fault. Built by hand with the libraries of
-the other 13 units and the RTL of ``mtoe_timers``, the harness passes
-``e2e_basic``, and with the library of ``mtoe_timers`` among the RTL of
-the other units it fails with the same unexpected RST. And the port
-traffic of ``mtoe_timers`` from that run, replayed for 400 cycles into
-the unit's netlist and its RTL side by side, gives the same outputs in
-every cycle under Icarus, while under Verilator the netlist raises the
-expiry in the same cycle as in the harness.
 
 Running
 -------

@@ -74,17 +74,20 @@ targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
   sessions and 256 pages for the larger ones, whose full-size routing
   takes hours here.
 - `make gate` runs `e2e_basic` in the Verilator harness on the `make synth`
-  netlist with the flow's ASAP7 cell models and the macro models in
-  `dv/macros`, and checks in Icarus that every control output is known
-  after a reset from unknown state. The reset check passes. The harness
-  builds on the netlist, one Verilator library per unit, but `e2e_basic`
-  fails there, because in Verilator's model of the flop cell a flop can
-  take the new value of the flop that feeds it in the same edge
-  (`doc/known_issues.rst`).
+  netlist (or on `NETLIST=file`), and checks in Icarus that every control
+  output is known after a reset from unknown state. Both pass. The macro
+  models come from `dv/macros` and the cell models from the flow, all
+  shipped files unchanged in Icarus. Verilator updates the shipped flop
+  UDP at once, so a flop could take the new value of the flop feeding it
+  in the same edge. Its builds read the flow's `dff.v` and our
+  `DFFHQx4_ASAP7_75t_R` model (`dv/gate/dff_model.v`, a nonblocking
+  assignment) in place of the SEQ file, and Icarus first checks that model
+  against the shipped cell over 100,000 random clock edges.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, tshark and scapy
 (Debian packages), rumur for the models, OpenROAD-flow-scripts for
-synthesis and layout, and Icarus Verilog 13 for the gate-level reset check.
+synthesis and layout, and Icarus Verilog 13 for the gate-level reset and
+flop model checks.
 
 ## Features
 
@@ -152,6 +155,7 @@ unless the row names another target.
 | Clock, before placement | 333 MHz on ASAP7 | +637 ps setup slack at WC, +1,459 ps at BC (261,816 cells, 31,012 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 9 units laid out, 3 of them at the reduced size (table below); 5 units are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
+| Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 7 proofs pass, 5 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
