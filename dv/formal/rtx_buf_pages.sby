@@ -13,7 +13,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -I. --top rtx_buf_pages mtoe_ram_sp.v mtoe_ram_1r1w.v mtoe_rtx_buf_list.v rtx_buf_pages.sv
+prove: read_slang -DFORMAL -I. --top rtx_buf_pages mtoe_ram_sp.v mtoe_ram_1r1w.v mtoe_rtx_buf_list.v rtx_buf_pages.sv
+cover: read_slang -DFORMAL -DPAGES_COVER -I. --top rtx_buf_pages mtoe_ram_sp.v mtoe_ram_1r1w.v mtoe_rtx_buf_list.v rtx_buf_pages.sv
 prep -top rtx_buf_pages
 
 [files]
