@@ -81,23 +81,47 @@ Targets not yet met or not measured
 Formal proofs not complete
 --------------------------
 
-* ``rtx_buf_pages`` is bounded at depth 23. abc pdr ran for six minutes
-  on the page count alone without converging, because the invariant
-  depends on the lists held in the link and record RAMs (the page count in
-  a head segment's record is never above its session's used count). The
-  first splice is reached at step 22, the last step of the bound, so the
-  depth holds a reservation fill, one order committed and linked, and the
-  owner check of a short segment's splice, but not the page counts in the
-  cycle after it. Step 23 alone took more than three minutes. It does not reach a four-page reclaim walk, a
-  second commit meeting a reclaim of its session (the DR-3 case, which the
-  buffer unit test and the SVA copy cover), or a detached list returning
-  after a retransmission. The cover task reaches a link and a splice. A
-  commit freed under a close and a close of a list with pages were reached
-  at step 16 in a separate cover run, which is too slow for CI.
+* ``rtx_buf_pages`` is bounded at depth 23. The first splice is reached
+  at step 22, so the bound holds a reservation fill, one order committed
+  and linked, and the owner check of a short segment's splice, but not a
+  four-page reclaim walk, a second commit meeting a reclaim of its session
+  (the DR-3 case, which the buffer unit test and the SVA copy cover), or a
+  detached list returning after a retransmission. The wrapper carries the
+  chain assertions meant to make the page count inductive, and they hold
+  up to the bound. An unbounded proof is out of reach for two reasons.
+  The count is not an invariant of the RTL, because of the lost commit
+  below. And the k-induction step on these assertions, with the
+  overwrite excluded, did not finish in 10 minutes with yices (memories as
+  arrays or mapped to flops) or boolector (``smtbmc``, induction depth 2),
+  so we do not yet know whether they are inductive.
+* A commit can be lost from the commit slot of ``mtoe_rtx_buf_list``. A
+  reclaim of a four-page segment picked in the capture cycle of a commit
+  keeps the sequencer busy for 11 cycles, and after that a list return of
+  the commit's own session or a detached list whose pin has dropped is
+  picked ahead of the commit. An order started 4 cycles after that commit
+  (the earliest ``s_start_ready`` allows) and committed 7 cycles later is
+  captured in the 12th cycle and overwrites the slot, so the first
+  commit's pages are on no list. The start is only allowed with
+  ``buf_rsv_ready``, which holds here because the pool has no free or
+  never-used page left and the reservation still holds the new order's
+  pages. In a simulation of the unit at 8 pages (orders of 4, 1 and 1
+  pages, SND.UNA past the first segment, the reclaim picked in the second
+  commit's capture cycle, the third start 4 cycles after the second
+  commit and a close of the second order's session in that cycle), one
+  of the 8 pages is left on no list. With the third start 3 cycles after
+  the commit no close is needed. The formal environment lets the next
+  start come 3 cycles after a commit, so the strengthened assertion that
+  a capture never meets a waiting commit will fail once the proof reaches
+  that far, about 40 cycles after reset.
 * ``rx_deliver_order`` is bounded at depth 18. That is enough for one
   frame to be delivered and closed with its status beat, but not for two
-  consecutive segments of one session, so the assertion that a good
-  segment starts where the previous one ended is exercised only by its
+  consecutive segments of one session. A cover run (smtbmc yices) first
+  reaches a good status beat after an earlier good segment of the watched
+  session at step 24, so the bound would have to be 25. At that depth
+  abc bmc3 needed 127 s to step 19 with every step taking more than twice
+  the one before, smtbmc yices reached step 21 in 19 minutes, and abc pdr
+  did not converge in 15 minutes. The assertion that a good segment
+  starts where the previous one ended is therefore exercised only by its
   SVA copy in simulation. The formal environment also leaves out frames
   that the parser drops after delivery has started, VLAN tags, payloads
   over 16 bytes, and session state or window changes.

@@ -845,13 +845,24 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        page's current owner at each move (a reserved page taken by a
        commit, a spliced page on its session, a popped page on the free
        list), and its counts must match ``buf_pages_used``, the free
-       length, the reservation and the high-water mark. A commit waiting
-       in the slot is linked before the next one is captured.
+       length, the reservation, the commit slot, the detached list and the
+       high-water mark. A capture that meets a commit waiting in the slot
+       must link or free that commit in the same cycle. The shadow also
+       gives each page its position on its chain and the pages left in its
+       segment, and chain assertions tie them to the RAMs: the positions of
+       one chain are distinct and fill it up to its length, each page's
+       link word names the next position, the head, tail and reservation
+       pointers name the end pages, each segment start holds its page
+       count in its record, and in every sequencer state the RAM read
+       registers and the pages walked so far match the lists.
      - One order at a time, started with ``buf_rsv_ready`` and enough free
-       pages, committed at least 7 cycles after its start. A session closes
-       only after an OPEN, and OPENs are at least 8 cycles apart. Reclaims,
-       closes, retransmission reads and ``rr_done`` are free, so they meet
-       a commit of the same session at every offset.
+       pages, committed at least 7 cycles after its start. The next start
+       comes at least 3 cycles after a commit, because the order frame
+       still has its checksum beat and at least one more beat to send and
+       ``ord_done`` follows its ``tlast``. A session closes only after an
+       OPEN, and OPENs are at least 8 cycles apart. Reclaims, closes,
+       retransmission reads and ``rr_done`` are free, so they meet a commit
+       of the same session at every offset.
      - smtbmc bitwuzla, bounded, depth 23
    * - ``rx_deliver_order``
      - For a watched session, every status beat on the strategy stream
@@ -874,12 +885,16 @@ a time limit (``FORMAL_TIMEOUT``, 330 seconds). It prints one line per
 proof with its result, the engine and the depth, and fails on any proof or
 cover task that does not end PASS, a time-out included. The work folders are under
 ``$(BUILD)/formal``. On this 8-core machine, shared with other jobs,
-``make formal`` took 2 min 41 s for the seven proofs and their cover
-tasks, and 4 min 21 s with a ``make coverage`` run beside it.
+``make formal`` took 3 min 6 s for the seven proofs and their cover
+tasks, of which the buffer proof took 3 min 3 s and its cover task
+2 min 3 s. The chain assertions are left out of the buffer's cover task
+(define ``PAGES_COVER``), because they only slow the search for the
+cover traces.
 
 Each property also exists as concurrent SVA in ``dv/checkers/formal``,
 bound to the same module, so it runs in Verilator at full size:
-``mtoe_rtx_buf_pages_chk`` (page conservation), ``mtoe_tx_spec_result_chk``,
+``mtoe_rtx_buf_pages_chk`` (page conservation and the free slot at a
+capture), ``mtoe_tx_spec_result_chk``,
 ``mtoe_tx_arb_cut_chk``, ``mtoe_rx_tcp_forward_chk`` (every session) and
 ``mtoe_rx_deliver_order_chk``. The last one also covers frames that the
 parser drops after delivery has started, whose segments end bad without an
@@ -900,11 +915,28 @@ faults in ``mtoe_tx_spec`` (commit winning a tie with abort, and no abort
 term in the go condition) passed, because the abort then blocks the go
 through the other term, so those two are equivalent to the design.
 
+The chain assertions of the buffer proof were checked the same way, with
+faults in a copy of ``mtoe_rtx_buf_list``, and each bounded run failed.
+The reservation's link write naming the free head instead of the new page
+fails the chain assertion at step 4 (the owner and count assertions alone
+catch it at step 20). A reserved page written one slot too far fails the
+pointer assertion at step 3, ``buf_rsv_ready`` raised while any page is
+reserved fails the order assertion at step 4, and the record's page count
+written one too high fails the segment assertion at step 16, a fault
+that the proof without the chain assertions passes at depth 23.
+A head page taken one too high in the fetch state fails the read
+assertion at step 19.
+The slot assertion has no planted fault, because the RTL already breaks
+it beyond the bound (see the known issues).
+
 What is not proved, and why, is listed in the known issues. In short, the
-two bounded proofs are not unbounded because their invariants depend on the
-linked lists in the page RAM and on the event queue. The only bounded
-response proved is a result for every start, and the arbiter's grant is
-proved only up to the hold it raises.
+buffer proof is not unbounded because a commit can be lost from the slot,
+so the page count is not an invariant of the RTL, and because the
+induction step on the chain assertions did not finish. The delivery proof
+depends on the event queue, and the depth that two segments of one
+session need takes far longer than CI allows. The only bounded response
+proved is a result for every start, and the arbiter's grant is proved
+only up to the hold it raises.
 
 Coverage
 --------

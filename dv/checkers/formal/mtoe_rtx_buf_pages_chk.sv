@@ -15,7 +15,9 @@ module mtoe_rtx_buf_pages_chk #(
     input logic                                 commit_valid,
     input logic [                          2:0] commit_count,
     input logic                                 detach_valid,
-    input logic [         `MTOE_PAGE_CNT_W-1:0] detach_count
+    input logic [         `MTOE_PAGE_CNT_W-1:0] detach_count,
+    input logic                                 capture_valid,
+    input logic                                 commit_linked
 );
 
   localparam CNT_W = `MTOE_PAGE_CNT_W;
@@ -33,6 +35,11 @@ module mtoe_rtx_buf_pages_chk #(
   assert property (@(posedge clk) disable iff (rst)
       owned + int'(free_len) + int'(rsv_count) + (PAGES - int'(high_water)) + in_flight == PAGES);
 
+  // A commit waiting in the slot is linked or freed before the next capture
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (rst)
+      capture_valid && commit_valid |-> commit_linked);
+
 endmodule
 
 bind mtoe_rtx_buf_list mtoe_rtx_buf_pages_chk #(
@@ -49,5 +56,7 @@ bind mtoe_rtx_buf_list mtoe_rtx_buf_pages_chk #(
     .commit_valid  (commit_valid_reg),
     .commit_count  (commit_count_reg),
     .detach_valid  (detach_valid_reg),
-    .detach_count  (detach_count_reg)
+    .detach_count  (detach_count_reg),
+    .capture_valid (capture_valid_reg),
+    .commit_linked (ev_link || ev_commit_free)
 );
