@@ -83,8 +83,8 @@ Formal proofs not complete
 
 * ``rtx_buf_pages`` is bounded at depth 23. The first splice is reached
   at step 22, so the bound holds a reservation fill, one order committed
-  and linked, and the owner check of a short segment's splice, but not a
-  four-page reclaim walk, a second commit meeting a reclaim of its session
+  and linked, and the owner check of a short segment's splice, but not the
+  page counts in the cycle after it, a four-page reclaim walk, a second commit meeting a reclaim of its session
   (the DR-3 case, which the buffer unit test and the SVA copy cover), or a
   detached list returning after a retransmission. The wrapper carries the
   chain assertions meant to make the page count inductive, and they hold
@@ -93,7 +93,10 @@ Formal proofs not complete
   below. And the k-induction step on these assertions, with the
   overwrite excluded, did not finish in 10 minutes with yices (memories as
   arrays or mapped to flops) or boolector (``smtbmc``, induction depth 2),
-  so we do not yet know whether they are inductive.
+  so we do not yet know whether they are inductive. The cover task
+  reaches a link and a splice. A commit freed under a close and a close of
+  a list with pages were reached at step 16 in a separate cover run, which
+  is too slow for CI.
 * A commit can be lost from the commit slot of ``mtoe_rtx_buf_list``. A
   reclaim of a four-page segment picked in the capture cycle of a commit
   keeps the sequencer busy for 11 cycles, and after that a list return of
@@ -101,7 +104,9 @@ Formal proofs not complete
   picked ahead of the commit. An order started 4 cycles after that commit
   (the earliest ``s_start_ready`` allows) and committed 7 cycles later is
   captured in the 12th cycle and overwrites the slot, so the first
-  commit's pages are on no list. The start is only allowed with
+  commit's pages are on no list. The pool loses them for good, and when
+  the session is still open (the detached-list case) its committed bytes
+  can no longer be retransmitted. The start is only allowed with
   ``buf_rsv_ready``, which holds here because the pool has no free or
   never-used page left and the reservation still holds the new order's
   pages. In a simulation of the unit at 8 pages (orders of 4, 1 and 1

@@ -920,14 +920,13 @@ faults in a copy of ``mtoe_rtx_buf_list``, and each bounded run failed.
 The reservation's link write naming the free head instead of the new page
 fails the chain assertion at step 4 (the owner and count assertions alone
 catch it at step 20). A reserved page written one slot too far fails the
-pointer assertion at step 3, ``buf_rsv_ready`` raised while any page is
+pointer assertion at step 3, ``buf_rsv_ready`` raised whenever a page is
 reserved fails the order assertion at step 4, and the record's page count
 written one too high fails the segment assertion at step 16, a fault
-that the proof without the chain assertions passes at depth 23.
-A head page taken one too high in the fetch state fails the read
-assertion at step 19.
-The slot assertion has no planted fault, because the RTL already breaks
-it beyond the bound (see the known issues).
+that the proof without the chain assertions passes at depth 23. A head
+page taken one too high in the fetch state fails the read assertion at
+step 19. The slot assertion has no planted fault, because the RTL already
+breaks it beyond the bound (see the known issues).
 
 What is not proved, and why, is listed in the known issues. In short, the
 buffer proof is not unbounded because a commit can be lost from the slot,
