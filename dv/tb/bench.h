@@ -114,6 +114,11 @@ class Bench {
   bool check_peer_stream = true;
   void check_session(int s, const char* where);
   void check_idle_stream(int s, const char* where);
+  // The model takes each received frame a few cycles after its last beat, once the strategy
+  // stream shows how much of it delivery sent, and follows the prediction that fits
+  bool observe_delivery = false;
+  static constexpr uint64_t kDeliveryView = 6;
+  bool rx_model_idle() const { return deferred_rx_.empty(); }
   bool quiet() const;
   void settle(uint64_t cycles = 400);
 
@@ -175,12 +180,24 @@ class Bench {
   uint32_t chack = 1000;
   // Segments of a session closed while one of its retransmissions was still on the wire
   std::deque<model::Segment> closed_segments[model::kSessions];
+  // RSTs still owed by a connection when OPEN of its session completed, and that connection's
+  // IP ID and header length
+  std::vector<uint32_t> old_rst[model::kSessions];
+  int32_t old_ip_id[model::kSessions] = {};
+  size_t old_header[model::kSessions] = {};
+  // Last ABORT of each session: the cycle it read done and the SYN-ACK it may still let out
+  uint64_t abort_done[model::kSessions] = {};
+  uint32_t abort_iss[model::kSessions] = {};
+  uint32_t abort_rcv_nxt[model::kSessions] = {};
+  bool syn_since_open[model::kSessions] = {};
 
  private:
   void hook();
   void on_tx_frame(const MacTx::TxFrame& frame);
   void on_tx_beat(const MacTx::TxFrame& frame, int beat);
-  void on_rx_frame(const MacRx::Entered& entered);
+  void on_rx_frame(const MacRx::Entered& entered, bool link_idle);
+  void take_deferred_rx();
+  void check_good_stream(int s);
   void on_order_start(const Strategy::Running& run);
   void on_order_finish(const Strategy::Running& run);
   void on_result(const Strategy::ResultEvent& event);
@@ -196,8 +213,16 @@ class Bench {
   int reset_cycles_ = 0;
   uint64_t reset_end_cycle_ = 0;
   uint32_t last_tsval_[model::kSessions] = {};
+  struct DeferredRx {
+    MacRx::Entered entered;
+    bool link_idle;
+  };
+  std::deque<DeferredRx> deferred_rx_;
+  bool good_check_owed_[model::kSessions] = {};
   uint32_t old_snd_una_[model::kSessions] = {};
   uint64_t snd_una_moved_[model::kSessions] = {};
+  // Recent advances of SND.UNA: the cycle the ACK entered and SND.UNA before it
+  std::deque<std::pair<uint64_t, uint32_t>> una_history_[model::kSessions];
 };
 
 using TestFunction = std::function<void(Bench&)>;
