@@ -1026,11 +1026,15 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
 and cover tasks of every proof, three tasks at a time (``PAR``), each under
 a time limit (``FORMAL_TIMEOUT``, 330 seconds). It prints one line per
 proof with its result, the engine and the depth, and fails on any proof or
-cover task that does not end PASS, a time-out included. The work folders are under
-``$(BUILD)/formal``. On this 8-core machine, shared with other jobs,
-``make formal`` took 3 min 6 s for the seven proofs and their cover
-tasks, of which the buffer proof took 3 min 3 s and its cover task
-2 min 3 s. The chain assertions are left out of the buffer's cover task
+cover task that does not end PASS, a time-out included. The work folders
+are under ``$(BUILD)/formal/prove`` and ``$(BUILD)/formal/cover``, one
+prefix per task kind, because the two tasks of one proof would otherwise
+share a status database that each clears at its start. On this 8-core machine, shared with other jobs,
+``make formal`` took 2 min 23 s to 3 min 6 s for the seven proofs and
+their cover tasks, depending on the other load, of which the buffer proof
+took 2 min 21 s to 3 min 3 s and its cover task 1 min 28 s to 2 min 3 s.
+Before the chain assertions were added, it took 3 min 6 s under the same
+load as the slower figure. The chain assertions are left out of the buffer's cover task
 (define ``PAGES_COVER``), because they only slow the search for the
 cover traces.
 

@@ -210,23 +210,24 @@ module rtx_buf_pages #(
   // Each page also has its position on its chain and, on a session list or
   // in the slot, the pages left in its segment after it. Positions run from
   // the head, so a chain is the pages of one owner in position order.
-  reg     [2:0] owner                                                       [0:PAGES-1];
-  reg     [2:0] owner_next                                                  [0:PAGES-1];
-  reg     [2:0] position                                                    [0:PAGES-1];
-  reg     [2:0] position_next                                               [0:PAGES-1];
-  reg     [1:0] remain                                                      [0:PAGES-1];
-  reg     [1:0] remain_next                                                 [0:PAGES-1];
-  reg           move_error;
-  integer       p;
-  integer       q;
-  integer       k;
+  reg [2:0] owner[0:PAGES-1];
+  reg [2:0] owner_next[0:PAGES-1];
+  reg [2:0] position[0:PAGES-1];
+  reg [2:0] position_next[0:PAGES-1];
+  reg [1:0] remain[0:PAGES-1];
+  reg [1:0] remain_next[0:PAGES-1];
+  reg move_error;
+  integer p;
+  integer q;
+  integer k;
 
-  wire    [2:0] capture_count = u_list.capture_count_reg;
-  wire    [2:0] splice_count = u_list.sq_count;
-  wire    [2:0] link_base = u_list.used_reg[u_list.commit_session_reg][2:0];
-  wire    [2:0] close_count = u_list.used_reg[u_list.sess_index][2:0];
-  wire    [2:0] detach_count = u_list.detach_count_reg[2:0];
-  wire    [2:0] commit_count = u_list.commit_count_reg;
+  // Pages moved by each operation
+  wire [2:0] capture_count = u_list.capture_count_reg;
+  wire [2:0] splice_count = u_list.sq_count;
+  wire [2:0] link_base = u_list.used_reg[u_list.commit_session_reg][2:0];
+  wire [2:0] close_count = u_list.used_reg[u_list.sess_index][2:0];
+  wire [2:0] detach_count = u_list.detach_count_reg[2:0];
+  wire [2:0] commit_count = u_list.commit_count_reg;
 
   always @* begin
     move_error = 1'b0;

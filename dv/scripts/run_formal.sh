@@ -6,19 +6,22 @@ par=${PAR:-3}
 limit=${FORMAL_TIMEOUT:-330}
 command -v sby > /dev/null || { echo "FAIL  formal: sby not found"; exit 1; }
 rm -rf "$build/formal"
-mkdir -p "$build/formal"
+mkdir -p "$build/formal/prove" "$build/formal/cover"
 cd dv/formal || exit 1
 names=$(ls *.sby | sed 's/\.sby$//')
 
 # Every task of every proof, PAR at a time. A time-out leaves no PASS status.
+# Each task gets its own prefix folder, because sby -f clears the status
+# database that the tasks of one prefix share, and two tasks of one proof
+# starting together then fail with a database error.
 for name in $names; do printf '%s prove\n%s cover\n' "$name" "$name"; done |
   xargs -P "$par" -L 1 sh -c \
-    "timeout $limit sby -f --prefix \"$build/formal/\$0\" \$0.sby \$1 > \"$build/formal/\$0_\$1.out\" 2>&1"
+    "timeout $limit sby -f --prefix \"$build/formal/\$1/\$0\" \$0.sby \$1 > \"$build/formal/\$0_\$1.out\" 2>&1"
 
 fails=0
 for name in $names; do
-  prove=$(cat "$build/formal/${name}_prove/status" 2>/dev/null | cut -d' ' -f1)
-  cover=$(cat "$build/formal/${name}_cover/status" 2>/dev/null | cut -d' ' -f1)
+  prove=$(cat "$build/formal/prove/${name}_prove/status" 2>/dev/null | cut -d' ' -f1)
+  cover=$(cat "$build/formal/cover/${name}_cover/status" 2>/dev/null | cut -d' ' -f1)
   engine=$(sed -n '/^\[engines\]/,/^\[/s/^prove: *//p' "$name.sby")
   depth=$(sed -n 's/^prove: *depth *//p' "$name.sby")
   case "$engine" in
