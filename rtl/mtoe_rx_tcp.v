@@ -105,7 +105,7 @@ module mtoe_rx_tcp #(
     output reg                       ctl_valid,
     output reg  [     SESSION_W-1:0] ctl_session,
     output reg  [   `MTOE_CTL_W-1:0] ctl_kind,
-    output reg  [   `MTOE_SEQ_W-1:0] ctl_seq,
+    output wire [   `MTOE_SEQ_W-1:0] ctl_seq,
     output reg                       rtx_valid,
     output reg  [     SESSION_W-1:0] rtx_session,
     output reg  [   `MTOE_RTX_W-1:0] rtx_kind,
@@ -622,6 +622,7 @@ module mtoe_rx_tcp #(
   wire dc_ctl_valid;
   wire [`MTOE_CTL_W-1:0] dc_ctl_kind;
   wire [SEQ_W-1:0] dc_ctl_seq;
+  wire dc_ctl_seq_nxt;
   wire dc_rtx_valid;
   wire [`MTOE_RTX_W-1:0] dc_rtx_kind;
   wire [SEQ_W-1:0] dc_rtx_una;
@@ -756,6 +757,7 @@ module mtoe_rx_tcp #(
       .ctl_valid      (dc_ctl_valid),
       .ctl_kind       (dc_ctl_kind),
       .ctl_seq        (dc_ctl_seq),
+      .ctl_seq_nxt    (dc_ctl_seq_nxt),
       .rtx_valid      (dc_rtx_valid),
       .rtx_kind       (dc_rtx_kind),
       .rtx_una        (dc_rtx_una),
@@ -819,6 +821,7 @@ module mtoe_rx_tcp #(
   reg w_ctl_valid;
   reg [`MTOE_CTL_W-1:0] w_ctl_kind;
   reg [SEQ_W-1:0] w_ctl_seq;
+  reg w_ctl_seq_nxt;
   reg w_rtx_valid;
   reg [`MTOE_RTX_W-1:0] w_rtx_kind;
   reg [SEQ_W-1:0] w_rtx_una;
@@ -929,6 +932,7 @@ module mtoe_rx_tcp #(
     vd_rcv_nxt    <= n_rcv_nxt;
     w_ctl_kind    <= dc_ctl_kind;
     w_ctl_seq     <= dc_ctl_seq;
+    w_ctl_seq_nxt <= dc_ctl_seq_nxt;
     w_rtx_kind    <= dc_rtx_kind;
     w_rtx_una     <= dc_rtx_una;
     w_est_ts_ok   <= n_ts_ok;
@@ -943,12 +947,20 @@ module mtoe_rx_tcp #(
     w_exc_items    <= {event_record, change_record};
     w_rb_state     <= d_state_reg;
     w_rb_snd_una   <= d_snd_una;
-    w_rb_snd_nxt   <= d_snd_nxt;
+    w_rb_snd_nxt   <= frame_snd_nxt[d_session*SEQ_W+:SEQ_W];
     w_rb_rcv_nxt   <= d_rcv_nxt;
     w_rb_snd_wnd   <= d_snd_wnd;
     w_rb_ts_recent <= d_ts_recent;
     w_rb_peer      <= {10'd0, d_ts_ok, d_ws_ok, d_snd_scale, d_peer_mss};
   end
+
+  // A RST at SND.NXT takes the frame engine's SND.NXT in the cycle it
+  // leaves. CLOSED is published in that cycle, so every commit that saw the
+  // session open has stepped SND.NXT by then and any later one ends STATE.
+  reg [SEQ_W-1:0] ctl_seq_reg;
+  reg ctl_seq_nxt_reg;
+
+  assign ctl_seq = ctl_seq_nxt_reg ? frame_snd_nxt[ctl_session*SEQ_W+:SEQ_W] : ctl_seq_reg;
 
   // Requests leave with the published state they were decided on
   always @(posedge clk) begin
@@ -962,7 +974,8 @@ module mtoe_rx_tcp #(
       st_tcp_valid      <= 1'b0;
       ctl_session       <= {SESSION_W{1'b0}};
       ctl_kind          <= `MTOE_CTL_NONE;
-      ctl_seq           <= {SEQ_W{1'b0}};
+      ctl_seq_reg       <= {SEQ_W{1'b0}};
+      ctl_seq_nxt_reg   <= 1'b0;
       rtx_session       <= {SESSION_W{1'b0}};
       rtx_kind          <= `MTOE_RTX_FAST;
       rtx_una           <= {SEQ_W{1'b0}};
@@ -994,7 +1007,8 @@ module mtoe_rx_tcp #(
       st_tcp_valid      <= w_valid_reg && w_drop_valid;
       ctl_session       <= w_session_reg;
       ctl_kind          <= w_ctl_kind;
-      ctl_seq           <= w_ctl_seq;
+      ctl_seq_reg       <= w_ctl_seq;
+      ctl_seq_nxt_reg   <= w_ctl_seq_nxt;
       rtx_session       <= w_session_reg;
       rtx_kind          <= w_rtx_kind;
       rtx_una           <= w_rtx_una;

@@ -136,6 +136,7 @@ module mtoe_rx_tcp_decide #(
     output reg                                ctl_valid,
     output reg  [            `MTOE_CTL_W-1:0] ctl_kind,
     output wire [            `MTOE_SEQ_W-1:0] ctl_seq,
+    output wire                               ctl_seq_nxt,
     output reg                                rtx_valid,
     output reg  [            `MTOE_RTX_W-1:0] rtx_kind,
     output wire [            `MTOE_SEQ_W-1:0] rtx_una,
@@ -856,7 +857,8 @@ module mtoe_rx_tcp_decide #(
       mss_from_default ? DEFAULT_MSS : peer_mss;
 
   // Request values
-  assign ctl_seq = ctl_seq_from_ack ? ack : ctl_seq_from_nxt ? snd_nxt : {SEQ_W{1'b0}};
+  assign ctl_seq = ctl_seq_from_ack ? ack : {SEQ_W{1'b0}};
+  assign ctl_seq_nxt = ctl_seq_from_nxt;
   assign rtx_una = rtx_una_from_ack ? ack : snd_una;
   assign base_tcmd_value = {
     value2_deliv ? deliv_end : {VALUE_W{1'b0}},

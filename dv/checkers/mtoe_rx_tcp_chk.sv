@@ -38,7 +38,10 @@ module mtoe_rx_tcp_chk #(
     input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input logic [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_rcv_lim,
     input logic [  SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_una,
-    input logic [  SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt
+    input logic [  SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt,
+    input logic                              ctl_valid,
+    input logic [             SESSION_W-1:0] ctl_session,
+    input logic                              ctl_seq_nxt
 );
 
   // At most one event every two cycles, and never a read in a write cycle
@@ -165,6 +168,14 @@ module mtoe_rx_tcp_chk #(
   rcv_lim_never_left :
   assert property (@(posedge clk) disable iff (rst) !edge_error);
 
+  // A RST at SND.NXT samples it in the first cycle CLOSED is published,
+  // which is what makes it include every commit that saw the session open
+  rst_seq_at_close :
+  assert property (@(posedge clk) disable iff (rst)
+      (ctl_valid && ctl_seq_nxt) |->
+      ((tcp_state[ctl_session*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED) &&
+       (state_last[ctl_session*`MTOE_STATE_W+:`MTOE_STATE_W] != `MTOE_ST_CLOSED)));
+
 endmodule
 
 bind mtoe_rx_tcp mtoe_rx_tcp_chk #(
@@ -204,5 +215,8 @@ bind mtoe_rx_tcp mtoe_rx_tcp_chk #(
     .tcp_state     (tcp_state),
     .tcp_rcv_lim   (tcp_rcv_lim),
     .tcp_snd_una   (tcp_snd_una),
-    .frame_snd_nxt (frame_snd_nxt)
+    .frame_snd_nxt (frame_snd_nxt),
+    .ctl_valid     (ctl_valid),
+    .ctl_session   (ctl_session),
+    .ctl_seq_nxt   (ctl_seq_nxt_reg)
 );

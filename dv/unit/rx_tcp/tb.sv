@@ -224,6 +224,7 @@ module tb;
   int o_rst;
   int seg_taken_at;
   int timer_taken_at;
+  int host_taken_at;
   logic [3:0] o_ctl_kind;
   logic [31:0] o_ctl_seq;
   int o_rtx;
@@ -244,6 +245,7 @@ module tb;
   logic [4:0] o_drop_reason;
   int o_hev;
   logic [3:0] o_refuse;
+  logic [31:0] o_rb_snd_nxt;
   logic [3:0] o_tcmd_op[$];
   logic [31:0] o_tcmd_value[$];
   logic [63:0] o_exc[$];
@@ -298,6 +300,7 @@ module tb;
       if (hev_done) begin
         o_hev++;
         o_refuse = hev_refuse;
+        o_rb_snd_nxt = rb_snd_nxt;
         log_host.push_back($sformatf(
                            "%0d st %0d una %h nxt %h rcv %h wnd %h ts %h peer %h",
                            hev_refuse,
@@ -359,6 +362,7 @@ module tb;
   always @(posedge clk) begin
     if (sev_valid && sev_ready) seg_taken_at <= cycle;
     if (tev_valid && tev_ready) timer_taken_at <= cycle;
+    if (hev_valid && hev_ready) host_taken_at <= cycle;
   end
 
   // which: 0 segment, 1 host, 2 timer
@@ -1683,6 +1687,96 @@ module tb;
              ack_first, aborts);
   endtask
 
+  // An order of 64 bytes commits in cycle c around an event that reads
+  // SND.NXT, taken in cycle t. We play the order controller: the commit
+  // steps SND.NXT after c only if the published state in c is ESTABLISHED
+  // or CLOSE-WAIT. A RST at SND.NXT (ABORT, RTO and keepalive limits) must
+  // carry SND.NXT after every commit so applied. READBACK decides in t+2
+  // and must include exactly the commits made before that cycle.
+  task automatic commit_race();
+    localparam int KINDS = 4;
+    localparam int LEN = 64;
+    string name[KINDS] = '{"ABORT", "RTO limit", "keepalive limit", "READBACK"};
+    logic [31:0] iss;
+    logic [31:0] u;
+    logic [31:0] want;
+    int s;
+    int taken;
+    int commit_at;
+    bit applied;
+    int crossed[KINDS];
+    int refused[KINDS];
+
+    for (int kind = 0; kind < KINDS; kind++) begin
+      crossed[kind] = 0;
+      refused[kind] = 0;
+      for (int delay = 0; delay <= 12; delay++) begin
+        s = 1 + (delay % 4);
+        scene = $sformatf("commit race, %s, commit %0d cycles after the event is presented",
+                          name[kind], delay);
+        iss = 32'h1000_0000 * 32'(kind + 1) + 32'h0001_0000 * 32'(delay);
+        establish(s, iss, iss + 32'h0800_0000, 0);
+        u = iss + 1;
+        set_snd_nxt(s, u + 100);
+        if (kind == 2) begin
+          // the first expiry probes, because the SYN-ACK counts as heard
+          timer(`MTOE_TEV_KEEPALIVE, s);
+          want_ctl(`MTOE_CTL_KEEPALIVE);
+        end
+        clear_obs();
+        applied = 0;
+        fork
+          begin
+            case (kind)
+              0: put_host(`MTOE_HEV_ABORT, s, 0);
+              1: put_timer(`MTOE_TEV_RTO, s, 1, 1);
+              2: put_timer(`MTOE_TEV_KEEPALIVE, s, 1);
+              default: put_host(`MTOE_HEV_READBACK, s, 0);
+            endcase
+          end
+          begin
+            repeat (delay) @(negedge clk);
+            commit_at = cycle;
+            applied = (state_of(s) == `MTOE_ST_ESTABLISHED) || (state_of(s) == `MTOE_ST_CLOSE_WAIT);
+            @(posedge clk);
+            #1;
+            if (applied) set_snd_nxt(s, u + 100 + LEN);
+          end
+        join
+        settle();
+        taken = (kind == 0 || kind == 3) ? host_taken_at : timer_taken_at;
+        want  = applied ? u + 100 + LEN : u + 100;
+        if (applied && commit_at >= taken) crossed[kind]++;
+        if (!applied) refused[kind]++;
+
+        if (kind < 3) begin
+          want_ctl(`MTOE_CTL_RST, want, 1);
+          want_state(s, `MTOE_ST_CLOSED);
+        end else begin
+          check(o_hev == 1, "READBACK not done");
+          want = (commit_at <= taken + 1) ? u + 100 + LEN : u + 100;
+          check(o_rb_snd_nxt == want, $sformatf(
+                "RB SND.NXT %h after a commit at t + %0d, expected %h",
+                o_rb_snd_nxt,
+                commit_at - taken,
+                want
+                ));
+          host(`MTOE_HEV_ABORT, s, 0);
+          want_state(s, `MTOE_ST_CLOSED);
+        end
+      end
+      if (kind < 3)
+        check(crossed[kind] > 0 && refused[kind] > 0, $sformatf(
+              "%s sweep did not straddle the close: %0d commits crossed, %0d refused",
+              name[kind],
+              crossed[kind],
+              refused[kind]
+              ));
+      $display("%-28s errors %0d (%0d commits after the take, %0d ended STATE)", {
+               "commit race, ", name[kind]}, errors, crossed[kind], refused[kind]);
+    end
+  endtask
+
   // Random streams: the same events back to back and spaced out must give the same requests
   typedef struct {
     int kind;
@@ -1829,17 +1923,27 @@ module tb;
   bit stop_stream;
 
   task automatic run_stream(bit spaced);
+    int settled_at[SESSIONS];
+    foreach (settled_at[s]) settled_at[s] = 0;
     foreach (stream[i]) begin
       event_t e;
+      logic [31:0] snd_nxt;
       if (stop_stream) break;
       e = stream[i];
       // an OPEN waits for the published CLOSED, as the connection manager does
       if (e.kind == 1 && e.op == `MTOE_HEV_OPEN) begin
         for (int w = 0; w < 20 && state_of(e.s) != `MTOE_ST_CLOSED; w++) @(negedge clk);
-        set_snd_nxt(e.s, e.data);
+        snd_nxt = e.data;
       end else begin
-        set_snd_nxt(e.s, e.snd_nxt);
+        snd_nxt = e.snd_nxt;
       end
+      // A RST at SND.NXT and the readback fields of every host event read
+      // SND.NXT after the take, so SND.NXT moves only once such an event of
+      // the session has left, as it does in the spaced run
+      if (pub(frame_snd_nxt, e.s) != snd_nxt) begin
+        while (cycle < settled_at[e.s]) @(negedge clk);
+      end
+      set_snd_nxt(e.s, snd_nxt);
       case (e.kind)
         0:
         put_seg(e.s, e.seq, e.ack, e.wnd, e.flags, e.plen, e.ts_valid, e.tsval, e.deliv, e.dseq,
@@ -1847,6 +1951,7 @@ module tb;
         1: put_host(e.op, e.s, e.data);
         default: put_timer(e.tev, e.s, e.limit);
       endcase
+      if (e.kind == 1 || (e.kind == 2 && e.limit)) settled_at[e.s] = cycle + 4;
       // put_* returns one falling edge after the take
       repeat (spaced ? SPACED_GAP : e.gap) @(negedge clk);
     end
@@ -2055,6 +2160,9 @@ module tb;
 
     reset_dut();
     rto_limit_race();
+
+    reset_dut();
+    commit_race();
 
     cfg_chack_limit = 16'd5;
     forwarding(1, 11);
