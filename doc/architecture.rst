@@ -181,6 +181,19 @@ is applied, so a stale request does nothing. An RTO expiry that crosses
 the ACK which acknowledged everything finds nothing outstanding and is
 dropped.
 
+The RST that closes a session (ABORT, or the RTO or keepalive retry
+limit) cannot be re-checked that way, because the arbiter only stores its
+SEQ. The session engine reads SND.NXT when it takes the event, four cycles
+before CLOSED is published, and an order can commit in between and end
+SENT. So the RST does not carry the value read at the take. It takes the
+frame engine's SND.NXT in the cycle the request leaves, which is the
+cycle CLOSED is first published. A commit is judged on the published
+state of its own cycle, so every commit before that cycle is in the RST's
+SEQ and every later one ends STATE. As an example, an order of 64 bytes
+from SND.NXT 1000 that commits two cycles after the ABORT is taken gives
+a RST at 1064. The READBACK snapshot likewise reads SND.NXT in the decide
+stage, with the rest of the word.
+
 Transmit path
 -------------
 

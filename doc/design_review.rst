@@ -12,8 +12,10 @@ message type and pipelined the payload sum. It worked from the changed
 documents alone, so where the RTL turned out not to have a fault the row
 says so and keeps the test that would catch it. Rows DR-30 to DR-37 come
 from a reading of the RTL of the RTO limit guard and of the RST that an
-ABORT in SYN-RECEIVED sends from the SYN slot. Rows of severity none
-were checked and are not faults.
+ABORT in SYN-RECEIVED sends from the SYN slot. Rows DR-38 to DR-40 come
+from a reading of every place where the session engine reads SND.NXT,
+after ``close_abort_start`` found the first. Rows of severity none were
+checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
 they name a unit testbench under ``dv/unit``. Model runs are the names
@@ -385,3 +387,33 @@ fail, and does.
        backs off from zero, so with RETRY of 2 the next expiry can
        already be the limit.
      - ``dv/unit/timers``, ``dv/unit/rx_tcp``, ``rto_limit_ack``
+   * - DR-38
+     - An ABORT is taken, and an order of the session commits in one of
+       the next four cycles, before CLOSED is published. The order ends
+       SENT and its frame leaves, but the RST carries the SND.NXT read at
+       the take, 64 short for a 64-byte order, and the peer drops it as
+       out of window. The RST of an RTO or keepalive retry limit has the
+       same race.
+     - high
+     - The RST takes the frame engine's SND.NXT in the cycle
+       ``ctl_valid`` is asserted, the first cycle with CLOSED published.
+     - ``close_abort_start``, ``dv/unit/rx_tcp`` commit race (ABORT, RTO
+       limit, keepalive limit), all failed before the fix
+   * - DR-39
+     - A READBACK taken in the cycle of a commit, or one cycle before it,
+       returned SND.NXT without that commit, although the snapshot is
+       specified as taken in the decide stage, two cycles after the take.
+     - low
+     - SND.NXT for the snapshot is read in the decide stage.
+     - ``dv/unit/rx_tcp`` commit race (READBACK), failed before the fix
+   * - DR-40
+     - The other readers of SND.NXT taken at the take: the FIN end that
+       CLOSE records, the peer's ACK checks and the recovery point. WINDOW
+       sends an ACK, which takes SND.NXT when it is sent.
+     - none
+     - Not faults. CLOSE reaches the session engine only after every
+       order of the session has resolved. An order that commits after the
+       peer's segment is taken is still leaving, so the peer cannot have
+       acknowledged it. A recovery point that misses such a commit only
+       ends recovery at the older SND.NXT.
+     - ``close_paths``, ``dr7_close_commit``, ``dv/unit/rx_tcp``

@@ -695,7 +695,9 @@ Where requests meet
    * - Requests
      - Outcome
    * - Commit and the peer's ACK in adjacent cycles
-     - The ACK is judged against the SND.NXT published when it is decided.
+     - The ACK is judged against the SND.NXT published in the cycle the
+       session engine takes it. No ACK from the peer can cover a commit
+       made later, because the order frame has not left by then.
        An RTO stop decided on the old SND.UNA becomes a restart when
        SND.NXT has moved past it, so the new segment is timed.
    * - Commit and a peer RST
@@ -707,6 +709,12 @@ Where requests meet
      - ABORTED (the frame is poisoned either way).
    * - Commit followed by abort, or both in one cycle
      - The first decides. In one cycle abort wins.
+   * - ABORT, or an RTO or keepalive expiry at the retry limit, and a
+       commit of the same session
+     - The RST takes SND.NXT in the cycle ``ctl_valid`` is asserted, which
+       is the first cycle the published state shows CLOSED. A commit in an
+       earlier cycle ends SENT and is included (SEQ + length), and a
+       commit from that cycle on ends STATE and is not.
    * - Late field and its payload beat in one cycle
      - The late field's bytes win.
    * - Reclaim and retransmission of one segment
@@ -747,8 +755,10 @@ Where requests meet
    * - Insert or delete and a lookup in one cycle
      - The lookup sees the old table.
    * - Readback and a commit
-     - The snapshot is taken in the session engine's decide stage and
-       includes a commit made at least two cycles earlier.
+     - The snapshot is taken in the session engine's decide stage, two
+       cycles after the READBACK event is taken (``hev_valid`` and
+       ``hev_ready``), and its SND.NXT includes exactly the commits made
+       before that cycle.
    * - Timer expiry and the ACK that cancels it
      - The session engine re-checks the expiry against its current state,
        so an RTO expiry with nothing outstanding does nothing, also when
@@ -994,7 +1004,8 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
      - ``mtoe_tx_arb``
      - A control segment (``MTOE_CTL_*``). ACK requests of one session merge
        into one frame. Duplicate ACKs are counted, up to three owed. RST
-       carries its SEQ in ``ctl_seq``. SYN and SYNACK set one flag, and
+       carries its SEQ in ``ctl_seq``, which is valid with ``ctl_valid``
+       only. SYN and SYNACK set one flag, and
        the frame takes flags SYN and ACK when the session is SYN-RECEIVED
        at send time. Every control frame carries the RCV.NXT and window
        current at send time. Send time is the grant, the cycle

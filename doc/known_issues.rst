@@ -9,7 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. Three top-level tests fail:
+Every unit testbench passes. Two top-level tests fail:
 
 * ``abort_build_rst``. BUILD written at once after an ABORT in
   SYN-RECEIVED that landed before the SYN-ACK rebuild loses the owed RST
@@ -21,13 +21,6 @@ Every unit testbench passes. Three top-level tests fail:
   SYN-RECEIVED (27 of 48 rounds) and behind a MAC holding ``tready`` low
   (4 of 4). The interface specification allows the drop, but RFC 9293
   section 3.10.5 sends the RST, and the test follows the RFC.
-* ``close_abort_start``. Of the ten ABORTs whose order on the same
-  session ends SENT, the five written 6 to 11 cycles after the start send
-  the RST at the SND.NXT from before that commit (64 short on seed 1),
-  although the order frame left. RFC 9293 section 3.10.5 sends the RST at
-  SND.NXT, and the peer drops this one as out of window.
-  ``dr7_close_commit`` accepts either SEQ, so it did not catch it. ABORTs
-  from 12 cycles on carry the right SEQ.
 
 ``e2e_basic`` has not run on the netlist after two attempts, so ``make
 gate`` does not finish. A flat Verilator build never finished, and

@@ -1477,9 +1477,9 @@ received frame and every transmitted frame from fuzz frame N on.
 Status
 ------
 
-Every test in the list passes except ``abort_build_rst``,
-``abort_open_rst`` and ``close_abort_start``, which are marked ``fail``
-and stand in the known issues.
+Every test in the list passes except ``abort_build_rst`` and
+``abort_open_rst``, which are marked ``fail`` and stand in the known
+issues.
 The list runs in about two minutes of simulation when ``make test`` runs
 the tests one after another, and the two 15,000-frame fuzz runs take most
 of that. ``make -C dv/tb fuzz-long`` runs the 200,000-frame fuzz on every
