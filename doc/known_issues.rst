@@ -9,18 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. Two top-level tests fail:
-
-* ``abort_build_rst``. BUILD written at once after an ABORT in
-  SYN-RECEIVED that landed before the SYN-ACK rebuild loses the owed RST
-  (23 of 48 rounds on seed 1). No RST reaches the old peer within 10,000
-  cycles, with or without new peer addresses, and the next OPEN then
-  drops it. RFC 9293 section 3.10.5 sends it to the old peer.
-* ``abort_open_rst``. OPEN written at once after an ABORT drops the RST
-  owed by the old connection, behind the SYN-ACK rebuild of an ABORT in
-  SYN-RECEIVED (27 of 48 rounds) and behind a MAC holding ``tready`` low
-  (4 of 4). The interface specification allows the drop, but RFC 9293
-  section 3.10.5 sends the RST, and the test follows the RFC.
+Every unit testbench and every top-level test passes.
 
 ``e2e_basic`` has not run on the netlist after two attempts, so ``make
 gate`` does not finish. A flat Verilator build never finished, and
@@ -170,19 +159,16 @@ Weaknesses
   was handed to the session engine, does not stop the abort. An ACK of
   everything outstanding does, and with ``RETRY`` of 2 or more any
   advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
-* A RST owed by the old connection that is still waiting when the host
-  opens the session again is dropped, although RFC 9293 section 3.10.5
-  sends it. It waits that long only behind a long stream of orders of
-  other sessions, or after an ABORT in SYN-RECEIVED that lands before the
-  SYN-ACK rebuild when OPEN follows at once. The drop is covered by
-  ``dv/unit/tx_ctrl`` and at the top level by ``abort_open_rst``.
-* BUILD does not cancel a SYN-ACK rebuild still pending from an ABORT in
-  SYN-RECEIVED that landed before it. That rebuild runs after BUILD's own
-  build, sets ``synack_ready`` and lets the owed RST out with the
-  addresses and ports that BUILD wrote, which belong to another peer if
-  BUILD changed them. OPEN rebuilds the slot again, so the next SYN is not
-  affected. ``abort_build_rst`` covers it, and there the RST does not
-  leave at all before the next OPEN drops it.
+* A SYN-ACK rebuild reads the session parameters current when it runs.
+  If the host writes new addresses for a session after an ABORT in
+  SYN-RECEIVED but before the rebuild of that connection has read them,
+  the owed RST leaves with the new addresses. The rebuild waits only for a
+  SYN retransmission in flight and for other pending builds, so the window
+  is short, but no rule keeps the host out of it.
+* A RST owed in SYN-SENT (the answer to an unacceptable ACK) that is still
+  waiting when the session closes from SYN-SENT is dropped at the next
+  OPEN instead of being sent, because CLOSED lets a RST use the SYN slot
+  only once it holds the agreed options.
 * The specification gives no verdict latency, and it does not say whether
   delivery sends a segment that its flags already fail or where the
   prediction goes after a frame that the parser drops once its header has
