@@ -9,15 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. One top-level test fails:
-
-* ``close_abort_start``. Of the ten ABORTs whose order on the same
-  session ends SENT, the five written 6 to 11 cycles after the start send
-  the RST at the SND.NXT from before that commit (64 short on seed 1),
-  although the order frame left. RFC 9293 section 3.10.5 sends the RST at
-  SND.NXT, and the peer drops this one as out of window.
-  ``dr7_close_commit`` accepts either SEQ, so it did not catch it. ABORTs
-  from 12 cycles on carry the right SEQ.
+Every unit testbench and every top-level test passes.
 
 ``e2e_basic`` fails on the netlist, so ``make gate`` fails, although the
 reset check passes. The harness now builds on the netlist (each unit is
