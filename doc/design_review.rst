@@ -14,7 +14,9 @@ says so and keeps the test that would catch it. Rows DR-30 to DR-37 come
 from a reading of the RTL of the RTO limit guard and of the RST that an
 ABORT in SYN-RECEIVED sends from the SYN slot. Rows DR-38 to DR-41 come
 from the change that holds OPEN and BUILD while the old connection owes a
-RST. Rows of severity none were checked and are not faults.
+RST. Rows DR-42 to DR-44 come from a reading of every place where the
+session engine reads SND.NXT, after ``close_abort_start`` found the first.
+Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
 they name a unit testbench under ``dv/unit``. Model runs are the names
@@ -429,3 +431,33 @@ fail, and does.
        leaves CLOSED, as before.
      - ``dv/unit/conn_mgr`` (OPEN with a RST that cannot leave),
        ``dv/unit/tx_ctrl`` (RST without a built slot)
+   * - DR-42
+     - An ABORT is taken, and an order of the session commits in one of
+       the next four cycles, before CLOSED is published. The order ends
+       SENT and its frame leaves, but the RST carries the SND.NXT read at
+       the take, 64 short for a 64-byte order, and the peer drops it as
+       out of window. The RST of an RTO or keepalive retry limit has the
+       same race.
+     - high
+     - The RST takes the frame engine's SND.NXT in the cycle
+       ``ctl_valid`` is asserted, the first cycle with CLOSED published.
+     - ``close_abort_start``, ``dv/unit/rx_tcp`` commit race (ABORT, RTO
+       limit, keepalive limit), all failed before the fix
+   * - DR-43
+     - A READBACK taken in the cycle of a commit, or one cycle before it,
+       returned SND.NXT without that commit, although the snapshot is
+       specified as taken in the decide stage, two cycles after the take.
+     - low
+     - SND.NXT for the snapshot is read in the decide stage.
+     - ``dv/unit/rx_tcp`` commit race (READBACK), failed before the fix
+   * - DR-44
+     - The other readers of SND.NXT taken at the take: the FIN end that
+       CLOSE records, the peer's ACK checks and the recovery point. WINDOW
+       sends an ACK, which takes SND.NXT when it is sent.
+     - none
+     - Not faults. CLOSE reaches the session engine only after every
+       order of the session has resolved. An order that commits after the
+       peer's segment is taken is still leaving, so the peer cannot have
+       acknowledged it. A recovery point that misses such a commit only
+       ends recovery at the older SND.NXT.
+     - ``close_paths``, ``dr7_close_commit``, ``dv/unit/rx_tcp``
