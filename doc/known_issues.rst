@@ -96,9 +96,10 @@ Formal proofs not complete
 * ``rtx_buf_pages`` is bounded at depth 23. The first splice is reached
   at step 22, so the bound holds a reservation fill, one order committed
   and linked, and the owner check of a short segment's splice, but not the
-  page counts in the cycle after it, a four-page reclaim walk, a second commit meeting a reclaim of its session
-  (the DR-3 case, which the buffer unit test and the SVA copy cover), or a
-  detached list returning after a retransmission. The wrapper carries the
+  page counts in the cycle after it, a four-page reclaim walk, a second
+  commit meeting a reclaim of its session (the DR-3 case, which the buffer
+  unit test and the SVA copy cover), or a detached list returning after a
+  retransmission. The wrapper carries the
   chain assertions meant to make the page count inductive, and they hold
   up to the bound. An unbounded proof is out of reach for two reasons.
   The count is not an invariant of the RTL, because of the lost commit
