@@ -692,6 +692,122 @@ module tb;
     if (int'(buf_free_pages) != PAGES) fail("pages lost after draining the pool");
   endtask
 
+  // Fill the pool with whole-page segments on sessions 2 and up until only
+  // this many pages are left
+  task automatic fill_pool(input int left);
+    int s = 2;
+    int pages;
+    while (int'(buf_free_pages) > left) begin
+      pages = int'(buf_free_pages) - left;
+      if (pages > 4) pages = 4;
+      if (model_open[s] && model_pages(s) + pages <= CAP) begin
+        wait_room(pages);
+        commit(s, pages * PAGE_BYTES, 1'b0);
+      end
+      s = (s == SESSIONS - 1) ? 2 : s + 1;
+    end
+  endtask
+
+  // A commit waiting in the slot behind a four-page reclaim, with the next
+  // order started as early as the order path allows. The pool holds only the
+  // reservation, so the reservation does not hold the next start back. Mode 0
+  // closes the waiting commit's session in the next start cycle, and mode 1
+  // frees a detached list once its pin drops at the given cycle.
+  localparam ORDER_GAP = 4;
+  localparam COMMIT_WAIT = 7;
+
+  task automatic commit_slot_race();
+    int first_id;
+    int second_id;
+    int start_step;
+    int done_step;
+    int detach_session;
+    int held = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int ack_step = -3; ack_step <= 1; ack_step++) begin
+        for (done_step = (mode == 0) ? 0 : 6; done_step <= ((mode == 0) ? 0 : 14); done_step++) begin
+          if (!model_open[1]) open_session_now(1, pick_isn());
+          set_una(0, snd_nxt[0]);
+          set_una(1, snd_nxt[1]);
+          wait_room(4);
+          commit(0, 4 * PAGE_BYTES, 1'b0);
+          fill_pool(4);
+
+          // a retransmission of a session that then closes under its pin
+          if (mode == 1) begin
+            detach_session = 2;
+            for (int k = 3; k < SESSIONS; k++) begin
+              if (model_pages(k) > model_pages(detach_session)) detach_session = k;
+            end
+            while (!rr_req_ready) @(negedge clk);
+            rr_req_valid = 1'b1;
+            rr_req_session = SESSION_W'(detach_session);
+            rr_req_una = una[detach_session];
+            @(negedge clk);
+            rr_req_valid = 1'b0;
+            while (!rr_desc_valid) @(negedge clk);
+            checks++;
+            if (!rr_desc_found) fail("slot race: no segment to pin");
+            close_session(detach_session);
+          end
+          repeat (40) @(negedge clk);
+
+          // one step per cycle, the first commit in step 0
+          start_step = -1;
+          for (int step = -4; step <= 40; step++) begin
+            if (step == ack_step) begin
+              una[0] = snd_nxt[0];
+              tcp_snd_una[0+:SEQ_W] = snd_nxt[0];
+              reclaim_valid = 1'b1;
+              reclaim_session = '0;
+            end
+            if (step == 0) start_commit(1, 16, first_id);
+            if (step == 1 || step == 2) begin
+              bw_valid = 1'b1;
+              bw_data  = payload[first_id][step-1];
+              bw_last  = (step == 2);
+            end
+            if (start_step < 0 && step >= ORDER_GAP && buf_rsv_ready && buf_free_pages != 0) begin
+              start_step = step;
+              if (mode == 0) begin
+                model_open[1] = 1'b0;
+                model_q[1].delete();
+                buf_close_valid   = 1'b1;
+                buf_close_session = 5'd1;
+              end
+            end
+            if (start_step >= 0 && step == start_step + COMMIT_WAIT) begin
+              start_commit(0, 16, second_id);
+            end
+            if (start_step >= 0 && (step == start_step + COMMIT_WAIT + 1 ||
+                                    step == start_step + COMMIT_WAIT + 2)) begin
+              bw_valid = 1'b1;
+              bw_data  = payload[second_id][step-start_step-COMMIT_WAIT-1];
+              bw_last  = (step == start_step + COMMIT_WAIT + 2);
+            end
+            if (mode == 1 && step == done_step) rr_done = 1'b1;
+            @(negedge clk);
+            reclaim_valid   = 1'b0;
+            cmt_valid       = 1'b0;
+            bw_valid        = 1'b0;
+            bw_last         = 1'b0;
+            buf_close_valid = 1'b0;
+            rr_done         = 1'b0;
+          end
+          writing_id = -1;
+          checks++;
+          if (start_step < 0) fail("slot race: second order never started");
+          if (start_step > ORDER_GAP) held++;
+          compare_all($sformatf("slot race mode %0d, ACK at %0d, pin drop at %0d, start at %0d",
+                                mode, ack_step, done_step, start_step), 80);
+
+          if (mode == 1) open_session_now(detach_session, pick_isn());
+        end
+      end
+    end
+    $display("commit slot race: %0d of 50 second orders held back", held);
+  endtask
+
   initial begin
     cycle = 0;
     next_id = 0;
@@ -754,6 +870,7 @@ module tb;
     fast_reopen();
     multi_splice_sweep();
     exhaust_pool();
+    commit_slot_race();
 
     $display("rtx_buf: %0d checks, %0d errors, %0d segments, %0d cycles", checks, errors, next_id,
              cycle);
