@@ -6,7 +6,8 @@
 // goes through one sequencer that runs one list operation at a time, so an
 // append and a splice of the same session can never interleave. Commits are
 // captured into a one-entry slot in the cycle after cmt_valid and linked as
-// soon as the running operation ends, which is within a few cycles. A commit
+// soon as the running operation ends, and the next order waits for the slot
+// to empty because the reservation is not ready meanwhile. A commit
 // belongs to the connection that was open when it arrived, so if that
 // connection has closed by then its pages go back to the free list. Each
 // session's head page and head SEQ sit in a small regfile that the sequencer
@@ -759,7 +760,10 @@ module mtoe_rtx_buf_list #(
             sq_s + 1'b1;
       end
       free_pages_reg <= {{(FREE_W - SEG_W) {1'b0}}, rsv_count_reg} + free_len_reg + never_used;
-      rsv_ready_reg  <= (rsv_count_reg == SEG_FULL) || !pages_left;
+      // An empty pool keeps the reservation ready, so we also hold it while
+      // the slot is full. The next commit cannot then be captured before the
+      // waiting one is linked, however long the sequencer keeps it waiting.
+      rsv_ready_reg  <= ((rsv_count_reg == SEG_FULL) || !pages_left) && !commit_valid_next;
     end
     reclaim_pick_reg <= reclaim_choice;
     close_pick_reg   <= close_first;

@@ -291,6 +291,9 @@ module mtoe_rtx_buf_chk #(
         end
       end
 
+      // no start while a commit waits in the slot
+      if (commit_q.size() != 0) rsv_full_prev = 1'b0;
+
       // pin
       if (rd_start) begin
         if (session_q[int'(rr_session_hold)].size() == 0 ||
