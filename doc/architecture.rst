@@ -599,6 +599,23 @@ lookup either. ``dv/unit/rtx_buf`` issues an ABORT and lookups after full
 and partial ACKs of two to four segments at every cycle from the reclaim
 pulse to 64 cycles after it.
 
+A commit is captured into a one-entry slot in the cycle after
+``cmt_valid`` and waits there until the sequencer picks it. The wait can be
+long. A four-page reclaim picked in the capture cycle keeps the sequencer
+busy for 11 cycles, and after it a list return of the commit's own session
+and a detached list whose pin has dropped are both picked ahead of the
+commit, so it can still be in the slot 15 cycles after its ``cmt_valid``.
+The next order can commit 11 cycles after the last one (a start 4 cycles
+after the commit and its own commit 7 cycles after the start), and its
+capture would overwrite the slot. We therefore hold ``buf_rsv_ready`` low
+in every cycle that follows a cycle with the slot full, and the order
+controller starts nothing while it is low. Usually this changes nothing,
+because a commit empties part of the reservation and the refill queues
+behind the waiting commit anyway. It matters when the pool has no page
+left beyond the reservation, since ``buf_rsv_ready`` is then held high so
+that the remaining pages can still be used. ``dv/unit/rtx_buf`` runs this
+case with the pool full (``commit_slot_race``).
+
 Timers
 ------
 

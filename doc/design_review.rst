@@ -16,6 +16,7 @@ ABORT in SYN-RECEIVED sends from the SYN slot. Rows DR-38 to DR-41 come
 from the change that holds OPEN and BUILD while the old connection owes a
 RST. Rows DR-42 to DR-44 come from a reading of every place where the
 session engine reads SND.NXT, after ``close_abort_start`` found the first.
+Row DR-45 was found by the slot assertion of the buffer proof.
 Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
@@ -461,3 +462,20 @@ fail, and does.
        acknowledged it. A recovery point that misses such a commit only
        ends recovery at the older SND.NXT.
      - ``close_paths``, ``dr7_close_commit``, ``dv/unit/rx_tcp``
+   * - DR-45
+     - The pool holds only the reservation. A commit is captured in the
+       cycle a four-page reclaim is picked, which keeps the sequencer busy
+       for 11 cycles, and then a list return of its session or a detached
+       list whose pin has dropped is picked ahead of it. The next order
+       starts 4 cycles after the commit, with ``buf_rsv_ready`` high
+       because the pool is empty, and its capture 11 cycles after the
+       commit overwrites the slot. The first commit's pages are on no
+       list, and if its session is still open its bytes cannot be
+       retransmitted.
+     - high
+     - ``buf_rsv_ready`` is held low in every cycle after one with the
+       commit slot full, so the next order cannot start until the waiting
+       commit is linked or freed.
+     - ``dv/unit/rtx_buf`` (``commit_slot_race``, both the list return and
+       the detached list, failed before the fix), ``rtx_buf_pages``
+       (``a_slot_free``, bounded at depth 23)

@@ -854,7 +854,8 @@ Published state
    * - ``buf_rsv_ready``
      - ``mtoe_rtx_buf``
      - The reservation holds ``min(4, buf_free_pages)`` pages, so a commit
-       of any length can be linked.
+       of any length can be linked, and no commit waits in the buffer's
+       commit slot.
    * - ``tmpl_ready``
      - ``mtoe_conn_mgr``
      - The control slot of the session is built for the

@@ -101,36 +101,17 @@ Formal proofs not complete
   unit test and the SVA copy cover), or a detached list returning after a
   retransmission. The wrapper carries the
   chain assertions meant to make the page count inductive, and they hold
-  up to the bound. An unbounded proof is out of reach for two reasons.
-  The count is not an invariant of the RTL, because of the lost commit
-  below. And the k-induction step on these assertions, with the
-  overwrite excluded, did not finish in 10 minutes with yices (memories as
-  arrays or mapped to flops) or boolector (``smtbmc``, induction depth 2),
-  so we do not yet know whether they are inductive. The cover task
+  up to the bound. An unbounded proof is out of reach, because the
+  k-induction step on these assertions did not finish in 10 minutes with
+  yices (memories as arrays or mapped to flops) or boolector (``smtbmc``,
+  induction depth 2), so we do not yet know whether they are inductive.
+  The slot assertion holds to the bound, but a commit kept waiting in the
+  slot long enough to meet the next capture needs about 40 cycles from
+  reset, so that case is covered only by ``commit_slot_race`` in the
+  buffer unit test and the SVA copy. The cover task
   reaches a link and a splice. A commit freed under a close and a close of
   a list with pages were reached at step 16 in a separate cover run, which
   is too slow for CI.
-* A commit can be lost from the commit slot of ``mtoe_rtx_buf_list``. A
-  reclaim of a four-page segment picked in the capture cycle of a commit
-  keeps the sequencer busy for 11 cycles, and after that a list return of
-  the commit's own session or a detached list whose pin has dropped is
-  picked ahead of the commit. An order started 4 cycles after that commit
-  (the earliest ``s_start_ready`` allows) and committed 7 cycles later is
-  captured in the 12th cycle and overwrites the slot, so the first
-  commit's pages are on no list. The pool loses them for good, and when
-  the session is still open (the detached-list case) its committed bytes
-  can no longer be retransmitted. The start is only allowed with
-  ``buf_rsv_ready``, which holds here because the pool has no free or
-  never-used page left and the reservation still holds the new order's
-  pages. In a simulation of the unit at 8 pages (orders of 4, 1 and 1
-  pages, SND.UNA past the first segment, the reclaim picked in the second
-  commit's capture cycle, the third start 4 cycles after the second
-  commit and a close of the second order's session in that cycle), one
-  of the 8 pages is left on no list. With the third start 3 cycles after
-  the commit no close is needed. The formal environment lets the next
-  start come 3 cycles after a commit, so the strengthened assertion that
-  a capture never meets a waiting commit will fail once the proof reaches
-  that far, about 40 cycles after reset.
 * ``rx_deliver_order`` is bounded at depth 18. That is enough for one
   frame to be delivered and closed with its status beat, but not for two
   consecutive segments of one session. A cover run (smtbmc yices) first
@@ -175,13 +156,12 @@ Features not yet built
 Weaknesses
 ----------
 
-* The commit slot in ``mtoe_rtx_buf_list`` holds one commit while the
-  sequencer finishes a walk of up to nine cycles, and a second capture
-  would overwrite it. The next start waits for ``buf_rsv_ready``, and the
-  refill queues behind the waiting commit, so the order path cannot
-  produce that. The unbounded search did find it when ``buf_close_valid``
-  repeats for one closed session in every cycle, which the session engine
-  never sends.
+* A commit in the slot of ``mtoe_rtx_buf_list`` waits behind a list
+  return of its own session, and ``buf_rsv_ready`` stays low while it
+  waits. A ``buf_close_valid`` repeated for one closed session in every
+  cycle would therefore keep the commit in the slot and the next order
+  from starting. The session engine sends one close per connection, so
+  this cannot happen in the engine.
 * The fairness hold counts the wait from the last grant of any frame, not
   per request, so several requests waiting behind a continuous stream of
   orders are served one frame per hold.

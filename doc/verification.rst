@@ -1072,13 +1072,14 @@ reserved fails the order assertion at step 4, and the record's page count
 written one too high fails the segment assertion at step 16, a fault
 that the proof without the chain assertions passes at depth 23. A head
 page taken one too high in the fetch state fails the read assertion at
-step 19. The slot assertion has no planted fault, because the RTL already
-breaks it beyond the bound (see the known issues).
+step 19. The slot assertion has no planted fault that the bound reaches,
+because a capture can meet a waiting commit only about 40 cycles after
+reset. Its SVA copy fails in ``dv/unit/rtx_buf`` (``commit_slot_race``)
+when ``buf_rsv_ready`` is not held low for a waiting commit.
 
 What is not proved, and why, is listed in the known issues. In short, the
-buffer proof is not unbounded because a commit can be lost from the slot,
-so the page count is not an invariant of the RTL, and because the
-induction step on the chain assertions did not finish. The delivery proof
+buffer proof is not unbounded because the induction step on the chain
+assertions did not finish. The delivery proof
 depends on the event queue, and the depth that two segments of one
 session need takes far longer than CI allows. The only bounded response
 proved is a result for every start, and the arbiter's grant is proved
