@@ -721,11 +721,13 @@ module tb;
     int second_id;
     int start_step;
     int done_step;
+    int done_last;
     int detach_session;
     int held = 0;
     for (int mode = 0; mode < 2; mode++) begin
       for (int ack_step = -3; ack_step <= 1; ack_step++) begin
-        for (done_step = (mode == 0) ? 0 : 6; done_step <= ((mode == 0) ? 0 : 14); done_step++) begin
+        done_last = (mode == 0) ? 0 : 14;
+        for (done_step = (mode == 0) ? 0 : 6; done_step <= done_last; done_step++) begin
           if (!model_open[1]) open_session_now(1, pick_isn());
           set_una(0, snd_nxt[0]);
           set_una(1, snd_nxt[1]);
@@ -798,8 +800,13 @@ module tb;
           checks++;
           if (start_step < 0) fail("slot race: second order never started");
           if (start_step > ORDER_GAP) held++;
-          compare_all($sformatf("slot race mode %0d, ACK at %0d, pin drop at %0d, start at %0d",
-                                mode, ack_step, done_step, start_step), 80);
+          compare_all($sformatf(
+                      "slot race mode %0d, ACK at %0d, pin drop at %0d, start at %0d",
+                      mode,
+                      ack_step,
+                      done_step,
+                      start_step
+                      ), 80);
 
           if (mode == 1) open_session_now(detach_session, pick_isn());
         end
