@@ -9,15 +9,7 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. One top-level test fails:
-
-* ``close_abort_start``. Of the ten ABORTs whose order on the same
-  session ends SENT, the five written 6 to 11 cycles after the start send
-  the RST at the SND.NXT from before that commit (64 short on seed 1),
-  although the order frame left. RFC 9293 section 3.10.5 sends the RST at
-  SND.NXT, and the peer drops this one as out of window.
-  ``dr7_close_commit`` accepts either SEQ, so it did not catch it. ABORTs
-  from 12 cycles on carry the right SEQ.
+Every unit testbench and every top-level test passes.
 
 Targets not yet met or not measured
 -----------------------------------
@@ -86,23 +78,34 @@ Targets not yet met or not measured
 Formal proofs not complete
 --------------------------
 
-* ``rtx_buf_pages`` is bounded at depth 23. abc pdr ran for six minutes
-  on the page count alone without converging, because the invariant
-  depends on the lists held in the link and record RAMs (the page count in
-  a head segment's record is never above its session's used count). The
-  first splice is reached at step 22, the last step of the bound, so the
-  depth holds a reservation fill, one order committed and linked, and the
-  owner check of a short segment's splice, but not the page counts in the
-  cycle after it. Step 23 alone took more than three minutes. It does not reach a four-page reclaim walk, a
-  second commit meeting a reclaim of its session (the DR-3 case, which the
-  buffer unit test and the SVA copy cover), or a detached list returning
-  after a retransmission. The cover task reaches a link and a splice. A
-  commit freed under a close and a close of a list with pages were reached
-  at step 16 in a separate cover run, which is too slow for CI.
+* ``rtx_buf_pages`` is bounded at depth 23. The first splice is reached
+  at step 22, so the bound holds a reservation fill, one order committed
+  and linked, and the owner check of a short segment's splice, but not the
+  page counts in the cycle after it, a four-page reclaim walk, a second
+  commit meeting a reclaim of its session (the DR-3 case, which the buffer
+  unit test and the SVA copy cover), or a detached list returning after a
+  retransmission. The wrapper carries the
+  chain assertions meant to make the page count inductive, and they hold
+  up to the bound. An unbounded proof is out of reach, because the
+  k-induction step on these assertions did not finish in 10 minutes with
+  yices (memories as arrays or mapped to flops) or boolector (``smtbmc``,
+  induction depth 2), so we do not yet know whether they are inductive.
+  The slot assertion holds to the bound, but a commit kept waiting in the
+  slot long enough to meet the next capture needs about 40 cycles from
+  reset, so that case is covered only by ``commit_slot_race`` in the
+  buffer unit test and the SVA copy. The cover task
+  reaches a link and a splice. A commit freed under a close and a close of
+  a list with pages were reached at step 16 in a separate cover run, which
+  is too slow for CI.
 * ``rx_deliver_order`` is bounded at depth 18. That is enough for one
   frame to be delivered and closed with its status beat, but not for two
-  consecutive segments of one session, so the assertion that a good
-  segment starts where the previous one ended is exercised only by its
+  consecutive segments of one session. A cover run (smtbmc yices) first
+  reaches a good status beat after an earlier good segment of the watched
+  session at step 24, so the bound would have to be 25. At that depth
+  abc bmc3 needed 127 s to step 19 with every step taking more than twice
+  the one before, smtbmc yices reached step 21 in 19 minutes, and abc pdr
+  did not converge in 15 minutes. The assertion that a good segment
+  starts where the previous one ended is therefore exercised only by its
   SVA copy in simulation. The formal environment also leaves out frames
   that the parser drops after delivery has started, VLAN tags, payloads
   over 16 bytes, and session state or window changes.
@@ -138,13 +141,12 @@ Features not yet built
 Weaknesses
 ----------
 
-* The commit slot in ``mtoe_rtx_buf_list`` holds one commit while the
-  sequencer finishes a walk of up to nine cycles, and a second capture
-  would overwrite it. The next start waits for ``buf_rsv_ready``, and the
-  refill queues behind the waiting commit, so the order path cannot
-  produce that. The unbounded search did find it when ``buf_close_valid``
-  repeats for one closed session in every cycle, which the session engine
-  never sends.
+* A commit in the slot of ``mtoe_rtx_buf_list`` waits behind a list
+  return of its own session, and ``buf_rsv_ready`` stays low while it
+  waits. A ``buf_close_valid`` repeated for one closed session in every
+  cycle would therefore keep the commit in the slot and the next order
+  from starting. The session engine sends one close per connection, so
+  this cannot happen in the engine.
 * The fairness hold counts the wait from the last grant of any frame, not
   per request, so several requests waiting behind a continuous stream of
   orders are served one frame per hold.
