@@ -910,7 +910,10 @@ exceptions. A unit whose inputs fan out to hundreds of flops (``mtoe_regs``
 reads every session's published state, for example) needs more hold
 buffers than the 20 % of its instances that the flow's repair after clock
 tree synthesis allows by default, so ``syn/cts_repair.tcl`` runs the same
-repair with a budget of 100 %.
+repair with a budget of 100 %. The hold repairs of ``mtoe_timers`` aim at
+10 ps instead of zero, because one BC hold path into a RAM's write data
+closed at zero in the repair after global routing and came out 0.1 ps
+short after detailed routing.
 
 ``make synth`` keeps each unit of ``mtoe_top`` as its own module, so Yosys
 counts cells by unit, and OpenSTA times the netlist before placement with
@@ -929,11 +932,11 @@ differ a little from a flat synthesis of the same RTL.
      - Area (um2)
      - Worst setup slack at WC (levels)
    * - ``mtoe_conn_mgr``
-     - 3,531
-     - 372
+     - 3,550
+     - 373
      - 0
-     - 427
-     - +636 ps (42)
+     - 430
+     - +620 ps (43)
    * - ``mtoe_exc``
      - 5,151
      - 645
@@ -945,13 +948,13 @@ differ a little from a flat synthesis of the same RTL.
      - 1,035
      - 0
      - 866
-     - +1,632 ps (17)
+     - +1,618 ps (18)
    * - ``mtoe_rtx_buf``
-     - 34,937
+     - 34,596
      - 2,405
      - 35
      - 98,500
-     - +882 ps (39)
+     - +808 ps (38)
    * - ``mtoe_rx_deliver``
      - 22,179
      - 3,165
@@ -959,23 +962,23 @@ differ a little from a flat synthesis of the same RTL.
      - 2,870
      - +1,899 ps (11)
    * - ``mtoe_rx_lookup``
-     - 22,414
+     - 23,822
      - 3,236
      - 0
-     - 3,366
-     - +1,466 ps (31)
+     - 3,460
+     - +1,344 ps (22)
    * - ``mtoe_rx_parse``
-     - 9,140
+     - 8,987
      - 1,009
      - 0
-     - 1,160
-     - +1,320 ps (25)
+     - 1,140
+     - +1,272 ps (24)
    * - ``mtoe_rx_tcp``
-     - 35,617
-     - 7,632
+     - 39,596
+     - 7,634
      - 4
-     - 8,540
-     - +1,583 ps (29)
+     - 8,899
+     - +1,444 ps (30)
    * - ``mtoe_stats``
      - 3,536
      - 501
@@ -983,46 +986,46 @@ differ a little from a flat synthesis of the same RTL.
      - 768
      - +1,566 ps (20)
    * - ``mtoe_timers``
-     - 20,159
+     - 20,265
      - 2,118
      - 8
-     - 3,140
-     - +1,295 ps (24)
+     - 3,150
+     - +1,412 ps (22)
    * - ``mtoe_tx_arb``
-     - 8,817
-     - 671
+     - 8,902
+     - 672
      - 1
-     - 1,110
-     - +1,016 ps (33)
+     - 1,120
+     - +1,012 ps (31)
    * - ``mtoe_tx_frame``
-     - 30,915
+     - 31,297
      - 2,414
      - 1
-     - 3,590
-     - +843 ps (34)
+     - 3,620
+     - +876 ps (34)
    * - ``mtoe_tx_spec``
-     - 51,834
+     - 50,611
      - 4,596
      - 1
-     - 6,520
-     - +905 ps (39)
+     - 6,470
+     - +846 ps (37)
    * - ``mtoe_tx_tmpl``
-     - 7,192
+     - 7,147
      - 1,213
      - 2
      - 7,690
-     - +903 ps (35)
+     - +836 ps (34)
    * - Total
-     - 261,816
-     - 31,012
+     - 266,033
+     - 31,016
      - 54
-     - 139,466
+     - 139,902
      -
 
 The slack is for the worst path that ends in the unit, and the levels
 count the cells on it. Most transmit units end their worst path at the
 ``s_start_type`` input, whose 600 ps input budget leaves the unit about
-2.4 ns for up to 42 levels. ``mtoe_tx_spec`` (51,834 cells) is over the
+2.4 ns for up to 43 levels. ``mtoe_tx_spec`` (50,611 cells) is over the
 40,000-cell limit, so ``make pnr`` runs it at the reduced size. The
 detailed router on this machine needs about an hour for a unit of 6,000
 cells and was still in its first pass on the full-size ``mtoe_rx_lookup``

@@ -152,7 +152,7 @@ unless the row names another target.
 | Receive latency | at most 4 cycles | 3 cycles | `rx_latency` |
 | Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
-| Clock, before placement | 333 MHz on ASAP7 | +637 ps setup slack at WC, +1,459 ps at BC (261,816 cells, 31,012 flops, 54 macros) | `make synth` |
+| Clock, before placement | 333 MHz on ASAP7 | +620 ps setup slack at WC, +1,524 ps at BC (266,033 cells, 31,016 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 9 units laid out, 3 of them at the reduced size (table below); 5 units are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
@@ -165,21 +165,21 @@ each unit's worst register or input path at the slow corner:
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
 |---|---|---|---|---|---|
-| `mtoe_conn_mgr` | 3,531 | 372 | 0 | 427 | +636 ps (42) |
+| `mtoe_conn_mgr` | 3,550 | 373 | 0 | 430 | +620 ps (43) |
 | `mtoe_exc` | 5,151 | 645 | 1 | 919 | +1,988 ps (9) |
-| `mtoe_regs` | 6,393 | 1,035 | 0 | 866 | +1,632 ps (17) |
-| `mtoe_rtx_buf` | 34,937 | 2,405 | 35 | 98,500 | +882 ps (39) |
+| `mtoe_regs` | 6,393 | 1,035 | 0 | 866 | +1,618 ps (18) |
+| `mtoe_rtx_buf` | 34,596 | 2,405 | 35 | 98,500 | +808 ps (38) |
 | `mtoe_rx_deliver` | 22,179 | 3,165 | 0 | 2,870 | +1,899 ps (11) |
-| `mtoe_rx_lookup` | 22,414 | 3,236 | 0 | 3,366 | +1,466 ps (31) |
-| `mtoe_rx_parse` | 9,140 | 1,009 | 0 | 1,160 | +1,320 ps (25) |
-| `mtoe_rx_tcp` | 35,617 | 7,632 | 4 | 8,540 | +1,583 ps (29) |
+| `mtoe_rx_lookup` | 23,822 | 3,236 | 0 | 3,460 | +1,344 ps (22) |
+| `mtoe_rx_parse` | 8,987 | 1,009 | 0 | 1,140 | +1,272 ps (24) |
+| `mtoe_rx_tcp` | 39,596 | 7,634 | 4 | 8,899 | +1,444 ps (30) |
 | `mtoe_stats` | 3,536 | 501 | 1 | 768 | +1,566 ps (20) |
-| `mtoe_timers` | 20,159 | 2,118 | 8 | 3,140 | +1,295 ps (24) |
-| `mtoe_tx_arb` | 8,817 | 671 | 1 | 1,110 | +1,016 ps (33) |
-| `mtoe_tx_frame` | 30,915 | 2,414 | 1 | 3,590 | +843 ps (34) |
-| `mtoe_tx_spec` | 51,834 | 4,596 | 1 | 6,520 | +905 ps (39) |
-| `mtoe_tx_tmpl` | 7,192 | 1,213 | 2 | 7,690 | +903 ps (35) |
-| Total | 261,816 | 31,012 | 54 | 139,466 | |
+| `mtoe_timers` | 20,265 | 2,118 | 8 | 3,150 | +1,412 ps (22) |
+| `mtoe_tx_arb` | 8,902 | 672 | 1 | 1,120 | +1,012 ps (31) |
+| `mtoe_tx_frame` | 31,297 | 2,414 | 1 | 3,620 | +876 ps (34) |
+| `mtoe_tx_spec` | 50,611 | 4,596 | 1 | 6,470 | +846 ps (37) |
+| `mtoe_tx_tmpl` | 7,147 | 1,213 | 2 | 7,690 | +836 ps (34) |
+| Total | 266,033 | 31,016 | 54 | 139,902 | |
 
 At the reduced size (8 sessions, 256 pages, `syn/synth.sh small`) the RTL
 before the last protocol fixes gave 144,194 cells, 19,920 flops and 30
