@@ -1457,7 +1457,7 @@ pass.
 Cell models
 ~~~~~~~~~~~
 
-The only flop in the netlist is ``DFFHQx4_ASAP7_75t_R`` (31,012 of them).
+The only flop in the netlist is ``DFFHQx4_ASAP7_75t_R`` (31,016 of them).
 Its shipped model, in ``asap7sc7p5t_SEQ_RVT_TT_220101.v``, is a
 sequential UDP (``altos_dff``) with a specify block of zero delays.
 Icarus simulates it as intended, so the two Icarus parts read every
@@ -1546,30 +1546,33 @@ Results
      - not measured
    * - Icarus compile and reset from X
      - pass
-     - 27 s and 34 s
+     - 40 s and 34 s
      - 2.7 GB (compile)
    * - Verilator, 14 unit libraries, one at a time
      - built
-     - 9.0 min in all, 1.9 min for ``mtoe_tx_spec``
+     - 15.3 min in all, 3.6 min for ``mtoe_tx_spec``
      - 1.0 GB (``mtoe_tx_spec``)
    * - Verilator, harness on the top wiring and the wrappers
      - built
-     - 57 s
+     - 72 s
      - 0.3 GB
-   * - ``e2e_basic`` seed 1, 8,413 cycles
+   * - ``e2e_basic`` seed 1, 8,413 cycles, 14 frames checked by tshark
      - pass
-     - 13 s
+     - 17 s
      - 0.15 GB
 
-The figures are from ``make gate`` on the ``make synth`` netlist of
-261,816 cells, on the 8-core machine shared with two layout runs, with
-JOBS=2. The whole run took 11.2 min. The peak memory of a step is that of
-its largest single process.
+The figures are from ``make gate`` on the ``make synth`` netlist of the
+current RTL (266,033 cells), on the 8-core machine shared with two
+layout runs and a CI run, with JOBS=2. The whole run took about 18 min.
+The peak memory of a step is that of its largest single process. An
+earlier netlist of 261,816 cells, before the last fixes to the
+connection manager, the arbiter, the session engine and the buffer, also
+passed.
 
 To see that our flop model is what makes ``e2e_basic`` pass, the library
-of ``mtoe_timers`` was rebuilt on the shipped SEQ file and linked with
-the other 13 unit libraries of the same run. The test then fails again,
-with an unexpected RST at cycle 667.
+of ``mtoe_timers`` from that earlier run was rebuilt on the shipped SEQ
+file and linked with the other 13 unit libraries. The test then fails
+again, with an unexpected RST at cycle 667.
 
 To see that the reset check can fail, ``mtoe_rx_deliver`` was
 resynthesized from the RTL with the handshake qualification of
