@@ -101,8 +101,10 @@ export POST_CTS_TCL             = $(MTOE_HOME)/syn/cts_repair.tcl
 export MTOE_HOLD_BUFFER_PERCENT = 100
 
 # Hold margin
-# The timers' BC hold into the timed-end RAM's write data closed at zero in the
-# repair after global routing and came out 0.1 ps short after detailed
-# routing, so that unit's repairs aim a little above zero.
+# BC hold from a flop into a RAM macro's write data can close at zero in the
+# repair after global routing and come out short after detailed routing
+# (0.1 ps in the timers, 17 ps in the session engine), so the repairs of
+# those units aim above zero.
 MTOE_HOLD_MARGIN_timers = 10
+MTOE_HOLD_MARGIN_rx_tcp = 30
 export HOLD_SLACK_MARGIN = $(or $(MTOE_HOLD_MARGIN_$(MTOE_UNIT)),0)
