@@ -26,19 +26,26 @@ Targets not yet met or not measured
   predictions stay in flops, because two writes and a read with a bypass
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
-* Layout (``make pnr``) has not reached every unit. ``mtoe_rx_parse``,
-  ``mtoe_stats``, ``mtoe_exc``, ``mtoe_conn_mgr``, ``mtoe_regs`` and
-  ``mtoe_tx_arb`` pass at full size, and ``mtoe_rx_lookup``,
-  ``mtoe_tx_frame`` and ``mtoe_tx_spec`` at the reduced size, with every
-  net routed, no DRC and no negative slack at WC and BC. ``mtoe_timers``,
-  ``mtoe_tx_tmpl``, ``mtoe_rx_deliver``, ``mtoe_rtx_buf`` and
-  ``mtoe_rx_tcp`` have not been routed. The first two stopped in
-  clock-tree synthesis before the hold repair got a larger buffer budget
-  (``syn/cts_repair.tcl``, which let ``mtoe_regs`` through with about
-  1,500 hold buffers and ``mtoe_tx_spec`` with 4,146), and none of the
-  five has been run since. The full-size ``mtoe_rx_lookup`` run was
-  stopped in its first routing pass after 90 minutes, so no unit over
-  about 10,000 cells has been laid out at full size.
+* Layout (``make pnr``) passes for 12 of the 14 units on the current
+  RTL, 7 at full size and 5 at the reduced size, with every net routed,
+  no DRC and no negative slack at WC and BC (README). Two units miss:
+
+  - ``mtoe_rx_tcp`` at the reduced size (22,312 cells) is routed with no
+    DRC and meets setup (+275 ps at WC), but its BC hold is 17 ps short
+    (TNS -332 ps) on paths from the write-word flops into the timestamp
+    RAM's write data. The repair after global routing had closed them at
+    zero, and detailed routing moved them. A second run, whose repairs aim
+    at 30 ps (``syn/config.mk``), had not finished when these figures
+    were written.
+  - ``mtoe_rtx_buf`` at the reduced size has not been routed. Its first
+    run reached detailed routing, where the router grew to 12.6 GB while
+    another unit's router held 11.9 GB, and the kernel stopped it. A
+    second run resumed from global routing alone on the machine had not
+    finished when these figures were written.
+
+  The full-size ``mtoe_rx_lookup`` run was stopped in its first routing
+  pass after 90 minutes, so no unit over about 10,000 cells has been laid
+  out at full size.
 * The start cycle still carries long paths from ``s_start_session``
   through the 128:1 length-table read into the overlay entry write and the
   beat sum of ``mtoe_tx_spec_stage`` (44 and 42 levels in a quick Yosys

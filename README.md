@@ -153,7 +153,7 @@ unless the row names another target.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +620 ps setup slack at WC, +1,524 ps at BC (266,033 cells, 31,016 flops, 54 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by the 9 units laid out, 3 of them at the reduced size (table below); 5 units are not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 5 of them at the reduced size (table below); `mtoe_rx_tcp` is routed with BC hold 17 ps short, and `mtoe_rtx_buf` is not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
@@ -197,17 +197,24 @@ and BC corners:
 | `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
 | `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
 | `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 |
+| `mtoe_conn_mgr` | full | 3,663 | 0 | +1,085 / +1,472 ps | +18 / +4 ps | 0 | 0 |
+| `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 |
+| `mtoe_tx_arb` | full | 8,388 | 1 | +410 / +1,224 ps | +60 / +7 ps | 0 | 0 |
+| `mtoe_tx_tmpl` | full | 7,115 | 2 | +807 / +1,659 ps | +98 / +22 ps | 0 | 0 |
 | `mtoe_rx_lookup` | small | 6,239 | 0 | +1,533 / +1,999 ps | +50 / +10 ps | 0 | 0 |
+| `mtoe_timers` | small | 9,813 | 8 | +754 / +1,644 ps | +62 / +15 ps | 0 | 0 |
+| `mtoe_rx_deliver` | small | 14,332 | 0 | +1,228 / +1,535 ps | +87 / +26 ps | 0 | 0 |
 | `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 |
 | `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 |
-| `mtoe_conn_mgr` | full | 3,366 | 0 | +1,262 / +1,553 ps | +18 / +5 ps | 0 | 0 |
-| `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 |
-| `mtoe_tx_arb` | full | 8,786 | 1 | +357 / +1,193 ps | +61 / +8 ps | 0 | 0 |
+| `mtoe_rx_tcp` | small | 22,312 | 4 | +275 / +1,439 ps | +64 / -17 ps | 0 | 0 |
 
 Cells are counted after synthesis, before the flow's buffering. Every row
-ran on the current RTL.
-`mtoe_timers`, `mtoe_tx_tmpl`, `mtoe_rx_deliver`, `mtoe_rtx_buf` and
-`mtoe_rx_tcp` have not been routed (`doc/known_issues.rst`).
+ran on the current RTL, and every unit but `mtoe_rx_tcp` passes. The
+`mtoe_rx_tcp` row is a run without a hold margin, whose BC hold into the
+timestamp RAM's write data came out 17 ps short after detailed routing
+(a run with the 30 ps margin now in `syn/config.mk` has not finished).
+`mtoe_rtx_buf` has not been routed: its detailed router was stopped when
+the machine ran out of memory (`doc/known_issues.rst`).
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
