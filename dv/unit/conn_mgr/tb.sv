@@ -327,6 +327,34 @@ module tb;
     tcp_state[s*4+:4] = state[3:0];
   endfunction
 
+  // A crossed SYN puts the session in SYN-RECEIVED under a frame of its
+  // own, and the session closes before the SYN-ACK rebuild can start
+  task automatic syn_received_closed(input int s, input bit ts_ok, input bit ws_ok);
+    frame_busy_test[s] = 1'b1;
+    set_state(s, `MTOE_ST_SYN_RECEIVED);
+    synrcv_valid   = 1'b1;
+    synrcv_session = s[SESSION_W-1:0];
+    synrcv_ts_ok   = ts_ok;
+    synrcv_ws_ok   = ws_ok;
+    step();
+    synrcv_valid = 1'b0;
+    step(5);
+    set_state(s, `MTOE_ST_CLOSED);
+  endtask
+
+  // A command while the session's frame ends 20 cycles in
+  task automatic command_frame_ends(input int op, input int s, input logic [31:0] data,
+                                    input string what);
+    fork
+      command(op, s, data, `MTOE_REFUSE_NONE, what);
+      begin
+        step(20);
+        frame_busy_test[s] = 1'b0;
+      end
+    join
+    step(100);
+  endtask
+
   // Expect the trace to hold exactly these steps, in order
   task automatic expect_trace(input string steps[$], input int s, input string what);
     check(trace.size() == steps.size(), $sformatf(
@@ -541,24 +569,8 @@ module tb;
     // ABORT in SYN-RECEIVED before the SYN-ACK rebuild could start, then
     // OPEN at once. The old connection's rebuild must not follow the new
     // SYN-slot build, or the new SYN carries the old peer's options.
-    frame_busy_test[6] = 1'b1;
-    set_state(6, `MTOE_ST_SYN_RECEIVED);
-    synrcv_valid   = 1'b1;
-    synrcv_session = 6;
-    synrcv_ts_ok   = 1'b0;
-    synrcv_ws_ok   = 1'b0;
-    step();
-    synrcv_valid = 1'b0;
-    step(5);
-    set_state(6, `MTOE_ST_CLOSED);
-    fork
-      command(`MTOE_CMD_OPEN, 6, 32'h800, `MTOE_REFUSE_NONE, "OPEN after an early ABORT");
-      begin
-        step(20);
-        frame_busy_test[6] = 1'b0;
-      end
-    join
-    step(100);
+    syn_received_closed(6, 1'b0, 1'b0);
+    command_frame_ends(`MTOE_CMD_OPEN, 6, 32'h800, "OPEN after an early ABORT");
     begin
       int syn_builds;
       int after_open;
@@ -581,26 +593,10 @@ module tb;
     // ABORT in SYN-RECEIVED before the SYN-ACK rebuild, then OPEN at once.
     // The owed RST leaves from the rebuilt slot of the old connection, and
     // only then does OPEN rewrite the slot.
-    frame_busy_test[6] = 1'b1;
-    set_state(6, `MTOE_ST_SYN_RECEIVED);
-    synrcv_valid   = 1'b1;
-    synrcv_session = 6;
-    synrcv_ts_ok   = 1'b1;
-    synrcv_ws_ok   = 1'b0;
-    step();
-    synrcv_valid = 1'b0;
-    step(5);
-    set_state(6, `MTOE_ST_CLOSED);
+    syn_received_closed(6, 1'b1, 1'b0);
     rst_owed[6] = 1'b1;
     trace.delete();
-    fork
-      command(`MTOE_CMD_OPEN, 6, 32'h900, `MTOE_REFUSE_NONE, "OPEN with a RST owed");
-      begin
-        step(20);
-        frame_busy_test[6] = 1'b0;
-      end
-    join
-    step(100);
+    command_frame_ends(`MTOE_CMD_OPEN, 6, 32'h900, "OPEN with a RST owed");
     expect_trace('{"build syn", "rst", "build syn", "open", "hev 1"}, 6, "OPEN with a RST owed");
     check(trace.size() == 5 && trace[0].data == 32'd2 && trace[1].data == 32'd2 &&
               trace[2].data == 32'd3, "OPEN with a RST owed: options of the builds and the RST");
@@ -608,25 +604,9 @@ module tb;
     trace.delete();
 
     // The same with BUILD, whose build must also be the last one of the slot
-    frame_busy_test[6] = 1'b1;
-    set_state(6, `MTOE_ST_SYN_RECEIVED);
-    synrcv_valid   = 1'b1;
-    synrcv_session = 6;
-    synrcv_ts_ok   = 1'b0;
-    synrcv_ws_ok   = 1'b1;
-    step();
-    synrcv_valid = 1'b0;
-    step(5);
-    set_state(6, `MTOE_ST_CLOSED);
+    syn_received_closed(6, 1'b0, 1'b1);
     rst_owed[6] = 1'b1;
-    fork
-      command(`MTOE_CMD_BUILD, 6, 0, `MTOE_REFUSE_NONE, "BUILD with a RST owed");
-      begin
-        step(20);
-        frame_busy_test[6] = 1'b0;
-      end
-    join
-    step(100);
+    command_frame_ends(`MTOE_CMD_BUILD, 6, 0, "BUILD with a RST owed");
     expect_trace('{"build syn", "rst", "build syn"}, 6, "BUILD with a RST owed");
     check(trace.size() == 3 && trace[0].data == 32'd1 && trace[2].data == 32'd3,
           "BUILD with a RST owed: options of the builds");
@@ -635,24 +615,8 @@ module tb;
 
     // A peer RST in SYN-RECEIVED before the rebuild owes nothing, and BUILD
     // cancels the rebuild
-    frame_busy_test[6] = 1'b1;
-    set_state(6, `MTOE_ST_SYN_RECEIVED);
-    synrcv_valid   = 1'b1;
-    synrcv_session = 6;
-    synrcv_ts_ok   = 1'b1;
-    synrcv_ws_ok   = 1'b1;
-    step();
-    synrcv_valid = 1'b0;
-    step(5);
-    set_state(6, `MTOE_ST_CLOSED);
-    fork
-      command(`MTOE_CMD_BUILD, 6, 0, `MTOE_REFUSE_NONE, "BUILD with a rebuild pending");
-      begin
-        step(20);
-        frame_busy_test[6] = 1'b0;
-      end
-    join
-    step(100);
+    syn_received_closed(6, 1'b1, 1'b1);
+    command_frame_ends(`MTOE_CMD_BUILD, 6, 0, "BUILD with a rebuild pending");
     expect_trace('{"build syn"}, 6, "BUILD with a rebuild pending");
     check(!synack_ready[6], "BUILD with a rebuild pending: synack_ready after BUILD");
     trace.delete();
