@@ -41,7 +41,9 @@ Targets not yet met or not measured
     run reached detailed routing, where the router grew to 12.6 GB while
     another unit's router held 11.9 GB, and the kernel stopped it. A
     second run resumed from global routing alone on the machine had not
-    finished when these figures were written.
+    finished when these figures were written. Its first detailed-routing
+    pass ended with 11,694 violations, far more than any unit that passed,
+    so the unit may need a lower utilisation.
 
   The full-size ``mtoe_rx_lookup`` run was stopped in its first routing
   pass after 90 minutes, so no unit over about 10,000 cells has been laid
