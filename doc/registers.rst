@@ -254,7 +254,9 @@ the running command ends, its own opcode and result replace it.
      - INSERT
      - Make the staged key (the last ``LOCAL_IP``, ``PEER_IP`` and
        ``PORTS`` written) the session's lookup entry. The lookup refuses a
-       key that another entry already has (DUPLICATE).
+       key that is already in the table, also as the session's own entry
+       (DUPLICATE), and otherwise refuses the command while the session
+       has an entry (STATE).
    * - 2
      - DELETE
      - Remove the session's lookup entry. The lookup refuses it unless the
@@ -308,10 +310,11 @@ also sends a CMD_REFUSED exception record.
      - The command succeeded.
    * - 1
      - STATE
-     - The session is in the wrong TCP state.
+     - The session is in the wrong TCP state, or already has a lookup
+       entry (INSERT).
    * - 2
      - DUPLICATE
-     - Another lookup entry has the same key.
+     - A lookup entry, the session's own included, has the same key.
    * - 3
      - NO_KEY
      - The session has no lookup entry.
