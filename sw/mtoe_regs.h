@@ -73,6 +73,14 @@
 /* Fields */
 #define MTOE_CAPS_SESSIONS(v)      ((v) & 0xFFFFu)
 #define MTOE_CAPS_PAGES(v)         (((v) >> 16) & 0xFFFFu)
+#define MTOE_MAC_HI_MASK           0x0000FFFFu
+#define MTOE_TICK_MASK             0x0000FFFFu
+#define MTOE_TS_DIV_MASK           0x0000FFFFu
+#define MTOE_RETRY_MASK            0x000000FFu
+#define MTOE_CHACK_MASK            0x0000FFFFu
+#define MTOE_SESSION_MASK          0x0000001Fu
+#define MTOE_PEER_MAC_HI_MASK      0x0000FFFFu
+#define MTOE_COMMAND_OPCODE_MASK   0x0000000Fu
 #define MTOE_VLAN_VID_MASK         0x00000FFFu
 #define MTOE_VLAN_EXPECT           (1u << 16)
 #define MTOE_VLAN_TAG_TCI_MASK     0x0000FFFFu
@@ -91,6 +99,8 @@
 #define MTOE_CMD_STATUS_REFUSE(v)  (((v) >> 4) & 0xFu)
 #define MTOE_CMD_STATUS_OPCODE(v)  (((v) >> 8) & 0xFu)
 
+#define MTOE_RB_STATE_MASK         0x0000000Fu
+#define MTOE_RB_PAGES_MASK         0x0000007Fu
 #define MTOE_RB_PEER_MSS(v)        ((v) & 0xFFFFu)
 #define MTOE_RB_PEER_WSCALE(v)     (((v) >> 16) & 0xFu)
 #define MTOE_RB_PEER_WS_OK         (1u << 20)
