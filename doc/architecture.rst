@@ -674,6 +674,37 @@ comes one cycle after the read, so an access that reads a word in the
 cycle it is written takes the written value from a copy instead of the
 regfile, which would still return the old word.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Word
+     - Counter
+     - Bits
+   * - 0
+     - ``RX_FRAMES``
+     - [31:0] ``_LO``, [63:32] ``_HI``
+   * - 1 to 23
+     - ``DROP[reason]`` in word reason
+     - [31:0]
+   * - 24
+     - ``TX_FRAMES``
+     - [31:0] ``_LO``, [63:32] ``_HI``
+   * - 25
+     - ``RX_DELIVERED``
+     - [31:0]
+   * - 32 to 43
+     - ``TX_KIND[kind]`` in word 32 + kind
+     - [31:0]
+   * - 48 to 54
+     - ``RESULT[code]`` in word 48 + code
+     - [31:0]
+
+The parser reports a frame that passed as reason 0, so its count takes
+word 0 and the drop reasons index the words directly. Bits [63:32] of a
+32-bit counter's word are written as zero, and no register reads the
+words that are not listed.
+
 A host read takes the read port for one cycle, and the sweep waits. The
 answer is the word plus the delta, so it counts every event before the
 read and does not wait for the sweep. The host reads at most once in three
@@ -682,6 +713,12 @@ deltas are sized for that (eight bits for a drop reason, which two sources
 can hit in one cycle, seven for the others). After reset the first sweep
 writes every word, and until it has passed a word, a read takes that word
 as zero.
+
+The sum of a 32-bit counter is clamped at 0xFFFFFFFF, in a fold and in a
+host read alike, and a 64-bit sum carries into the high half and wraps at
+2^64. Each frame counter has a 32-bit hold in flops, loaded with the high
+half of the sum that a read of ``_LO`` returns, and a read of ``_HI``
+returns the hold without touching the regfile.
 
 Memories
 --------

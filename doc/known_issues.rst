@@ -77,10 +77,9 @@ Targets not yet met or not measured
   before the RST took effect and sent it whole, as specified, but the
   model had already dropped the segment when the RST entered. That was a
   testbench fault, and ``rst_before_rtx`` now covers the case.
-* Counter saturation and the carry into the high half of a 64-bit
-  counter are not checked by any test. Both need 2^32 count events, and
-  no testbench can preload a counter, so ``counter_census`` checks the
-  counts, the read rules and the low halves only.
+* ``EXC_DROPPED`` sticking at 0xFFFFFFFF is not checked by any test,
+  because it needs 2^32 dropped records and ``mtoe_exc`` has no unit
+  testbench in which its count could be preset.
 * Yosys's FSM extraction is switched off in the flow, because it does not
   finish on the session select in ``mtoe_rx_deliver``.
 

@@ -833,6 +833,64 @@ with the byte mask in [7:0] for an ignored late field. A refused order has
 no frame, so its strobes are checked against the SEQ its result carried.
 DEADLINE records carry the order's SEQ.
 
+Register unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/regs`` runs ``mtoe_regs`` and ``mtoe_stats`` together behind an
+AXI4-Lite master with random handshake timing, with models of the
+template's parameter queue and of the connection manager. It checks the
+reset value and field mask of every register, random reads and writes
+against a register model, a burst of parameter writes against a slow
+queue, SLVERR on unmapped addresses, the command handshake with BUSY and
+READBACK, and resets in mid-traffic and during the first sweep. Count
+events are random and the testbench keeps its own count of each, so every
+counter read, also one taken while the counters count, is compared with
+that count under the rules of the register map.
+
+No test can wait for 2^32 events, so the testbench presets counters
+through its handle on the regfile model, at the words given in the
+counter section of the architecture document, after the counters have
+been quiet for a sweep. It presets its own counts to the same values and
+then checks the following:
+
+* Every 32-bit counter preset to 0xFFFFFFFE reads 0xFFFFFFFF after one
+  event and after further events, both before and after the sweep has
+  folded them. Two events of one reason in one cycle stop at the top as
+  well.
+* ``RX_FRAMES`` and ``TX_FRAMES``, preset just below a carry into the
+  high half and just below 2^64, read exactly the preset plus the events
+  sent, both halves, after each event.
+* The high half latched by a ``_LO`` read is what the next ``_HI`` reads
+  return, although the counter carries in between and the sweep folds the
+  carry. A read of the other frame counter leaves the hold alone, and the
+  next ``_LO`` read latches afresh.
+* The same holds under random traffic and random reads, with every 32-bit
+  counter a few events below the top and both frame counters a few events
+  below a carry, and a reset clears every preset counter.
+
+The checks were run against six faults, each planted alone in a copy of
+``mtoe_stats``, and each fault made the testbench fail. The checks that
+failed are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Planted fault
+     - Failing checks
+   * - No saturation (a 32-bit sum wraps)
+     - Saturation, directed and random
+   * - Saturation at 0xFFFFFFFE
+     - Saturation, directed and random
+   * - Carry into the high half dropped
+     - Carry, hold and random traffic
+   * - High half taken at the ``_HI`` read
+     - Hold and random traffic
+   * - Hold loaded at every fold of the word
+     - Hold, at the read after the fold
+   * - Hold loaded only while it is zero
+     - Carry, hold and random traffic
+
 Random stress
 -------------
 
@@ -1611,8 +1669,9 @@ fuzz seed of the list. ``make coverage`` meets both line and branch
 targets and hits all 99 cover points (see Coverage results above).
 
 These are not yet checked at the top level: a carry into the high half of
-a 64-bit counter, the 32-bit counters and ``EXC_DROPPED`` sticking at
-0xFFFFFFFF, a SESSION refusal (the register cannot hold a session
+a 64-bit counter and the 32-bit counters sticking at 0xFFFFFFFF (both
+checked in ``dv/unit/regs``), ``EXC_DROPPED`` sticking at 0xFFFFFFFF
+(not checked by any test), a SESSION refusal (the register cannot hold a session
 number above 31), window-probe backoff when the peer answers the probes,
 and the reclaim and list-return latencies, which the specification does
 not bound.

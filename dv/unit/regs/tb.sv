@@ -430,6 +430,14 @@ module tb;
   longint delivered;
   bit count_on = 0;
 
+  // One cycle of chosen events while random traffic is off, -1 for none
+  int shot_rx = -1;
+  int shot_tcp = -1;
+  int shot_kind = -1;
+  int shot_result = -1;
+  bit shot_deliver = 0;
+  bit shot_pending = 0;
+
   initial begin
     forever begin
       step();
@@ -438,6 +446,18 @@ module tb;
       st_deliver_valid = 1'b0;
       txs_valid = 1'b0;
       m_result_valid = 1'b0;
+      if (shot_pending && !count_on && !rst) begin
+        st_rx_valid = shot_rx >= 0;
+        st_rx_reason = 5'(shot_rx);
+        st_tcp_valid = shot_tcp >= 0;
+        st_tcp_reason = 5'(shot_tcp);
+        txs_valid = shot_kind >= 0;
+        txs_kind = 4'(shot_kind);
+        m_result_valid = shot_result >= 0;
+        m_result_code = 3'(shot_result);
+        st_deliver_valid = shot_deliver;
+        shot_pending = 0;
+      end
       if (count_on && !rst) begin
         if ($urandom % 3 == 0) begin
           st_rx_valid  = 1'b1;
@@ -548,19 +568,92 @@ module tb;
   longint rx_hold_expect;
   longint tx_hold_expect;
 
+  // The 32-bit counters stick at all ones
+  function automatic longint sat32(input longint count);
+    return (count > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : count;
+  endfunction
+
   function automatic longint counter_model(input logic [11:0] addr);
-    if (addr >= 12'h404 && addr <= 12'h45C) return drop_count[addr[6:2]];
-    if (addr >= 12'h4C0 && addr <= 12'h4EC) return kind_count[addr[5:2]];
-    if (addr >= 12'h500 && addr <= 12'h518) return result_count[addr[4:2]];
+    if (addr >= 12'h404 && addr <= 12'h45C) return sat32(drop_count[addr[6:2]]);
+    if (addr >= 12'h4C0 && addr <= 12'h4EC) return sat32(kind_count[addr[5:2]]);
+    if (addr >= 12'h500 && addr <= 12'h518) return sat32(result_count[addr[4:2]]);
     case (addr)
       12'h480: return rx_frames & 32'hFFFF_FFFF;
       12'h484: return rx_hold_expect;
       12'h488: return tx_frames & 32'hFFFF_FFFF;
       12'h48C: return tx_hold_expect;
-      12'h490: return delivered;
+      12'h490: return sat32(delivered);
       default: return -1;
     endcase
   endfunction
+
+  // Every 32-bit counter
+  logic [11:0] narrow[$];
+
+  initial begin
+    for (int r = 1; r < 24; r++) narrow.push_back(12'h400 + 12'(4 * r));
+    narrow.push_back(12'h490);
+    for (int k = 0; k < 12; k++) narrow.push_back(12'h4C0 + 12'(4 * k));
+    for (int c = 0; c < 7; c++) narrow.push_back(12'h500 + 12'(4 * c));
+  end
+
+  // Regfile word of a counter, laid out as in the counter section of the
+  // architecture document
+  function automatic int counter_word(input logic [11:0] addr);
+    if (addr >= 12'h404 && addr <= 12'h45C) return int'(addr[6:2]);
+    if (addr >= 12'h4C0 && addr <= 12'h4EC) return 32 + int'(addr[5:2]);
+    if (addr >= 12'h500 && addr <= 12'h518) return 48 + int'(addr[4:2]);
+    case (addr)
+      12'h480, 12'h484: return 0;
+      12'h488, 12'h48C: return 24;
+      12'h490: return 25;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Backdoor preset of a counter and of the model count behind it. The
+  // counters must have been quiet for a sweep, so no delta or fold is
+  // pending that would overwrite the word.
+  task automatic preset_counter(input logic [11:0] addr, input longint value);
+    int word;
+    word = counter_word(addr);
+`ifdef MTOE_USE_MACROS
+    u_stats.u_ram.g_col[0].g_rf128.u_macro.mem[word] = 64'(value);
+`else
+    u_stats.u_ram.mem[word] = 64'(value);
+`endif
+    if (addr >= 12'h404 && addr <= 12'h45C) drop_count[addr[6:2]] = value;
+    else if (addr >= 12'h4C0 && addr <= 12'h4EC) kind_count[addr[5:2]] = value;
+    else if (addr >= 12'h500 && addr <= 12'h518) result_count[addr[4:2]] = value;
+    else if (word == 0) rx_frames = value;
+    else if (word == 24) tx_frames = value;
+    else if (word == 25) delivered = value;
+  endtask
+
+  task automatic quiet();
+    count_on = 0;
+    step(200);
+  endtask
+
+  task automatic send_events(input int rx, input int tcp, input int kind, input int result,
+                             input bit deliver);
+    shot_rx = rx;
+    shot_tcp = tcp;
+    shot_kind = kind;
+    shot_result = result;
+    shot_deliver = deliver;
+    shot_pending = 1;
+    wait (!shot_pending);
+    step(2);
+  endtask
+
+  // One event on every 32-bit counter, reasons from their own source
+  task automatic one_event_each();
+    for (int n = 0; n < 23; n++) begin
+      send_events(n < 15 ? n + 1 : -1, n < 15 ? -1 : n + 1, n < 12 ? n : -1, n < 7 ? n : -1,
+                  n == 0);
+    end
+  endtask
 
   always @(posedge clk) begin
     if (rst) begin
@@ -599,6 +692,10 @@ module tb;
     check(resp == OKAY, $sformatf("%s: counter %h gave %b", what, addr, resp));
     check(data == value[31:0], $sformatf(
           "%s: counter %h is %0d, expected %0d", what, addr, data, value));
+  endtask
+
+  task automatic expect_narrow(input string what);
+    foreach (narrow[i]) expect_counter(narrow[i], counter_model(narrow[i]), what);
   endtask
 
   // Tests
@@ -912,6 +1009,114 @@ module tb;
       expect_counter(12'h484, rx_frames >> 32, "rx hi after carry");
     end
 
+    // Saturation: every 32-bit counter preset two below all ones reaches
+    // all ones with the next event and stays there with the ones after
+    quiet();
+    foreach (narrow[i]) preset_counter(narrow[i], 64'hFFFF_FFFE);
+    expect_narrow("preset below the top");
+    one_event_each();
+    expect_narrow("one event to the top");
+    quiet();
+    expect_narrow("one event to the top, folded");
+    one_event_each();
+    expect_narrow("one event past the top");
+    quiet();
+    expect_narrow("one event past the top, folded");
+
+    // Two events of one reason in one cycle, from the two sources
+    preset_counter(12'h414, 64'hFFFF_FFFD);
+    preset_counter(12'h444, 64'hFFFF_FFFE);
+    send_events(5, 5, -1, -1, 0);
+    send_events(17, 17, -1, -1, 0);
+    expect_counter(12'h414, sat32(drop_count[5]), "two events to the top");
+    expect_counter(12'h444, sat32(drop_count[17]), "two events past the top");
+    send_events(5, 5, -1, -1, 0);
+    quiet();
+    expect_counter(12'h414, sat32(drop_count[5]), "two events past the top, folded");
+
+    // 64-bit carry: the low half wraps into the high half, and the value is
+    // the preset plus the events sent, also across the top of 64 bits
+    preset_counter(12'h480, 64'h0000_0007_FFFF_FFFE);
+    preset_counter(12'h488, 64'h0000_0123_FFFF_FFFF);
+    for (int n = 0; n < 3; n++) begin
+      send_events(0, -1, n, -1, 0);
+      expect_counter(12'h480, rx_frames, "rx lo across a carry");
+      expect_counter(12'h484, rx_frames >> 32, "rx hi across a carry");
+      expect_counter(12'h488, tx_frames, "tx lo across a carry");
+      expect_counter(12'h48C, tx_frames >> 32, "tx hi across a carry");
+    end
+    check(rx_frames == 64'h0000_0008_0000_0001 && tx_frames == 64'h0000_0124_0000_0002,
+          "carry events not counted by the testbench");
+    quiet();
+    preset_counter(12'h480, 64'hFFFF_FFFF_FFFF_FFFF);
+    preset_counter(12'h488, 64'hFFFF_FFFF_FFFF_FFFE);
+    for (int n = 0; n < 3; n++) begin
+      send_events(0, -1, n, -1, 0);
+      expect_counter(12'h480, rx_frames, "rx lo across the top");
+      expect_counter(12'h484, rx_frames >> 32, "rx hi across the top");
+      expect_counter(12'h488, tx_frames, "tx lo across the top");
+      expect_counter(12'h48C, tx_frames >> 32, "tx hi across the top");
+    end
+
+    // High-half hold: the high half latched by a low-half read is what the
+    // next high-half reads return, though the counter carries in between,
+    // a read of the other counter leaves it alone, and the next low-half
+    // read latches afresh
+    quiet();
+    preset_counter(12'h480, 64'h0000_0002_FFFF_FFFF);
+    preset_counter(12'h488, 64'h0000_0009_FFFF_FFFF);
+    begin
+      longint rx_seen;
+      longint tx_seen;
+      rx_seen = rx_frames;
+      tx_seen = tx_frames;
+      expect_counter(12'h480, rx_seen, "rx lo before the carry");
+      expect_counter(12'h488, tx_seen, "tx lo before the carry");
+      send_events(0, -1, 3, -1, 0);
+      check(rx_frames >> 32 == (rx_seen >> 32) + 1 && tx_frames >> 32 == (tx_seen >> 32) + 1,
+            "no carry between the low and high reads");
+      expect_counter(12'h484, rx_seen >> 32, "rx hi latched before the carry");
+      expect_counter(12'h48C, tx_seen >> 32, "tx hi latched before the carry");
+      quiet();
+      expect_counter(12'h484, rx_seen >> 32, "rx hi read again after the fold");
+      expect_counter(12'h488, tx_frames, "tx lo after the carry");
+      expect_counter(12'h484, rx_seen >> 32, "rx hi after a tx lo read");
+      expect_counter(12'h48C, tx_frames >> 32, "tx hi latched again");
+      expect_counter(12'h480, rx_frames, "rx lo after the carry");
+      expect_counter(12'h484, rx_frames >> 32, "rx hi latched again");
+    end
+
+    // All of it under random traffic: 32-bit counters a few events below
+    // the top and the frame counters a few below a carry, read at random
+    quiet();
+    foreach (narrow[i]) preset_counter(narrow[i], 64'hFFFF_FFFF - 64'($urandom % 48));
+    preset_counter(12'h480, {32'($urandom), 32'hFFFF_FFFF - 32'($urandom % 40)});
+    preset_counter(12'h488, {32'($urandom), 32'hFFFF_FFFF - 32'($urandom % 600)});
+    begin
+      longint rx_seen;
+      longint tx_seen;
+      int stuck;
+      rx_seen  = rx_frames;
+      tx_seen  = tx_frames;
+      count_on = 1;
+      live_reads(600);
+      quiet();
+      stuck = 0;
+      foreach (narrow[i]) if (counter_model(narrow[i]) == 64'hFFFF_FFFF) stuck++;
+      check(stuck >= 40 && rx_frames >> 32 != rx_seen >> 32 && tx_frames >> 32 != tx_seen >> 32,
+            $sformatf(
+            "random traffic saturated %0d counters and carried rx %0d tx %0d",
+            stuck,
+            rx_frames >> 32 != rx_seen >> 32,
+            tx_frames >> 32 != tx_seen >> 32
+            ));
+      expect_narrow("after random traffic at the top");
+      expect_counter(12'h480, rx_frames, "rx lo after random traffic");
+      expect_counter(12'h484, rx_frames >> 32, "rx hi after random traffic");
+      expect_counter(12'h488, tx_frames, "tx lo after random traffic");
+      expect_counter(12'h48C, tx_frames >> 32, "tx hi after random traffic");
+    end
+
     // Reset in the middle of traffic
     write_reg(12'h028, 32'd5, 4'hF);
     fork
@@ -939,7 +1144,11 @@ module tb;
     model[12'h048] = 1000;
     read_all("after mid-traffic reset");
     check_cfg("after mid-traffic reset");
-    for (int r = 1; r < 24; r++) expect_counter(12'h400 + 12'(4 * r), 0, "drop after reset");
+    expect_narrow("after mid-traffic reset");
+    expect_counter(12'h480, 0, "rx lo after mid-traffic reset");
+    expect_counter(12'h484, 0, "rx hi after mid-traffic reset");
+    expect_counter(12'h488, 0, "tx lo after mid-traffic reset");
+    expect_counter(12'h48C, 0, "tx hi after mid-traffic reset");
 
     // Reads while the first sweep after a reset is still clearing the
     // regfile, which holds the counts from before the reset
