@@ -13,7 +13,9 @@ rtl/mtoe_rx_parse.v
 rtl/mtoe_rx_parse_opt.v
 rtl/mtoe_rx_tcp.v
 rtl/mtoe_rx_tcp_decide.v
+rtl/mtoe_rx_tcp_decode.v
 rtl/mtoe_rx_tcp_queue.v
+rtl/mtoe_rx_tcp_tables.v
 rtl/mtoe_stats.v
 rtl/mtoe_timers.v
 rtl/mtoe_timers_clock.v

@@ -7,6 +7,8 @@ dv/macros/fakeram7_64x256.v
 rtl/mtoe_rx_deliver.v
 rtl/mtoe_rx_tcp_queue.v
 rtl/mtoe_rx_tcp_decide.v
+rtl/mtoe_rx_tcp_decode.v
+rtl/mtoe_rx_tcp_tables.v
 rtl/mtoe_rx_tcp.v
 dv/checkers/mtoe_rx_deliver_chk.sv
 dv/checkers/mtoe_rx_tcp_chk.sv

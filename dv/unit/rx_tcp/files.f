@@ -6,6 +6,8 @@ dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_64x256.v
 rtl/mtoe_rx_tcp_queue.v
 rtl/mtoe_rx_tcp_decide.v
+rtl/mtoe_rx_tcp_decode.v
+rtl/mtoe_rx_tcp_tables.v
 rtl/mtoe_rx_tcp.v
 dv/checkers/mtoe_rx_tcp_chk.sv
 dv/macros/fakeregfile_32x46.v
