@@ -212,19 +212,15 @@ module mtoe_conn_mgr #(
     end
   end
 
-  // Owed RST of the command's session, registered to keep the two session
-  // selects out of the grant path
+  // Owed RST of the command's session, registered to keep the session
+  // select out of the grant path
   reg rst_wait_reg;
-  wire [SESSIONS-1:0] slot_ready = tmpl_ready_reg | synack_ready_reg | est_pend_reg | syn_pend_reg;
-  wire build_running = (bld_valid_reg || bld_busy_reg) && !bld_for_cmd_reg &&
-      (bld_session_reg == session_reg);
-  wire rst_wait = rst_owed[session_reg] && (slot_ready[session_reg] || build_running);
 
   always @(posedge clk) begin
     if (rst) begin
       rst_wait_reg <= 1'b0;
     end else begin
-      rst_wait_reg <= rst_wait;
+      rst_wait_reg <= rst_owed[session_reg];
     end
   end
 
@@ -234,9 +230,10 @@ module mtoe_conn_mgr #(
 
   // A SYN-slot build waits while a frame of its session is granted or in
   // flight, because a SYN retransmission would read the slot half rewritten.
-  // OPEN and BUILD also wait while the old connection owes a RST that can
-  // still leave from a built slot or one being built, so that the RST goes
-  // out with the old addresses first. The pending builds run meanwhile.
+  // OPEN and BUILD also wait while the old connection owes a RST, so that the
+  // RST goes out with the old addresses first. Every owed RST has a built
+  // slot or a pending build to leave from, and the pending builds run
+  // meanwhile.
   wire cmd_build_grant = bld_free && (state_reg == S_BUILD) && !frame_busy[session_reg] &&
       !rst_wait_reg;
   wire syn_build_grant = bld_free && !cmd_build_grant && syn_any && !frame_busy[syn_pick];

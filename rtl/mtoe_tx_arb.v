@@ -140,13 +140,15 @@ module mtoe_tx_arb #(
   // Eligible sessions. A CLOSED session may only send the RST it owes, so
   // its other flags are dropped when the published state shows CLOSED. A RST
   // goes out from the control slot once it is built, else from the SYN slot
-  // in SYN-SENT or once that slot holds the agreed options. The SYN-ACK
-  // rebuild follows every SYN received in SYN-SENT, so a RST owed from
-  // SYN-RECEIVED, or after an ABORT there, only waits for it.
+  // in SYN-SENT, in CLOSED after SYN-SENT, or once that slot holds the agreed
+  // options. The SYN-ACK rebuild follows every SYN received in SYN-SENT, so a
+  // RST owed from SYN-RECEIVED, or after an ABORT there, only waits for it.
   wire [SESSIONS-1:0] elig;
   wire [SESSIONS-1:0] in_syn_sent;
   wire [SESSIONS-1:0] in_syn_rcvd;
   wire [SESSIONS-1:0] closed;
+  wire [SESSIONS-1:0] syn_slot_rst;
+  reg [SESSIONS-1:0] after_syn_sent_reg;
   genvar g;
   generate
     for (g = 0; g < SESSIONS; g = g + 1) begin : g_elig
@@ -157,7 +159,8 @@ module mtoe_tx_arb #(
       wire others = fin_reg[g] || chal_reg[g] || (dup_reg[g*DUP_W+:DUP_W] != {DUP_W{1'b0}}) ||
           ack_reg[g] || probe_reg[g] || keep_reg[g];
       assign closed[g] = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
-      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || synack_ready[g] || syn_sent)) ||
+      assign syn_slot_rst[g] = syn_sent || (closed[g] && after_syn_sent_reg[g]);
+      assign elig[g] = (rst_reg[g] && (tmpl_ready[g] || synack_ready[g] || syn_slot_rst[g])) ||
           (syn_reg[g] && syn_sent) ||
           (synack_reg[g] && syn_rcvd && synack_ready[g]) || (!closed[g] && tmpl_ready[g] && others);
     end
@@ -165,11 +168,16 @@ module mtoe_tx_arb #(
 
   reg [SESSIONS-1:0] closed_prev_reg;
 
+  // A session that closed from SYN-SENT keeps the SYN slot of that
+  // connection until OPEN or BUILD rebuilds it, and the connection manager
+  // holds both while a RST is owed
   always @(posedge clk) begin
     if (rst) begin
-      closed_prev_reg <= {SESSIONS{1'b1}};
+      closed_prev_reg    <= {SESSIONS{1'b1}};
+      after_syn_sent_reg <= {SESSIONS{1'b0}};
     end else begin
-      closed_prev_reg <= closed;
+      closed_prev_reg    <= closed;
+      after_syn_sent_reg <= in_syn_sent | (after_syn_sent_reg & closed);
     end
   end
 
@@ -245,7 +253,7 @@ module mtoe_tx_arb #(
   wire c_ready = tmpl_ready[cs];
   wire [`MTOE_STATE_W-1:0] c_state = tcp_state[cs*`MTOE_STATE_W+:`MTOE_STATE_W];
   // Before the control slot is built a RST goes out from the SYN slot
-  wire c_rst_ok = rst_reg[cs] && (c_ready || synack_ready[cs] || (c_state == `MTOE_ST_SYN_SENT));
+  wire c_rst_ok = rst_reg[cs] && (c_ready || synack_ready[cs] || syn_slot_rst[cs]);
   wire c_dup = (dup_reg[cs*DUP_W+:DUP_W] != {DUP_W{1'b0}});
   wire c_syn_ok = syn_reg[cs] && (c_state == `MTOE_ST_SYN_SENT);
   wire c_synack_ok = synack_reg[cs] && synack_ready[cs] && (c_state == `MTOE_ST_SYN_RECEIVED);
@@ -489,11 +497,7 @@ module mtoe_tx_arb #(
     end else begin
       ack_reg          <= ack_next & ~closed;
       chal_reg         <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE) & ~closed;
-      // OPEN waits for every owed RST that has a slot to leave from, so one
-      // still owed when the session opens again was owed in SYN-SENT and
-      // lost its slot when the session closed. It is dropped. One requested
-      // in that cycle is new.
-      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST) & ~(opening & ~rst_set);
+      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST);
       // A handshake request left over from an earlier state is dropped
       syn_reg          <= flag_next(syn_reg, `MTOE_CTL_SYN) & in_syn_sent;
       synack_reg       <= flag_next(synack_reg, `MTOE_CTL_SYNACK) & in_syn_rcvd;

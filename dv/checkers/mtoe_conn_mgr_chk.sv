@@ -75,18 +75,18 @@ module mtoe_conn_mgr_chk (
       bld_valid && !bld_full |-> !synack_ready[bld_session]);
 
   // OPEN and BUILD rewrite the SYN slot only after a RST owed by the old
-  // connection from a built slot has left. The grant reads a registered copy,
-  // so the request rises two cycles after the owed state it was decided on.
-  logic [31:0] owed_ready_prev;
-  logic [31:0] owed_ready_prev2;
+  // connection has left. The grant reads a registered copy, so the request
+  // rises two cycles after the owed state it was decided on.
+  logic [31:0] owed_prev;
+  logic [31:0] owed_prev2;
   always_ff @(posedge clk) begin
-    owed_ready_prev  <= rst_owed & (tmpl_ready | synack_ready);
-    owed_ready_prev2 <= owed_ready_prev;
+    owed_prev  <= rst_owed;
+    owed_prev2 <= owed_prev;
   end
 
   a_cmd_build_after_rst :
   assert property (@(posedge clk) disable iff (rst)
-      $rose(bld_valid) && bld_for_cmd_reg |-> !owed_ready_prev2[bld_session]);
+      $rose(bld_valid) && bld_for_cmd_reg |-> !owed_prev2[bld_session]);
 
 endmodule
 

@@ -96,16 +96,36 @@ module mtoe_tx_arb_chk #(
   assert property (fs_valid && fs_ready && fs_kind != `MTOE_STX_ORDER && closed[fs_session] |->
                    fs_kind == `MTOE_STX_RST);
 
-  // A RST reads the SYN slot only in SYN-SENT or once the slot holds the
-  // agreed options, and the control slot only once it is built
+  // A RST reads the SYN slot only in SYN-SENT, in CLOSED after SYN-SENT or
+  // once the slot holds the agreed options, and the control slot only once
+  // it is built
+  logic [SESSIONS-1:0] syn_sent;
+  logic [SESSIONS-1:0] left_syn_sent;
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      syn_sent[s] = tcp_state[s*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_SENT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      left_syn_sent <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (!closed[s]) left_syn_sent[s] <= syn_sent[s];
+      end
+    end
+  end
+
   a_rst_slot :
   assert property (fs_valid && fs_ready && fs_kind == `MTOE_STX_RST |->
                    (fs_slot == `MTOE_SLOT_CTRL) ? tmpl_ready[fs_session] :
                    (fs_slot == `MTOE_SLOT_SYN && (synack_ready[fs_session] ||
-                    tcp_state[fs_session*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_SYN_SENT)));
+                    syn_sent[fs_session] || (closed[fs_session] && left_syn_sent[fs_session]))));
 
   // A RST granted once the session has left CLOSED was requested since it
-  // left, because the one the old connection still owed is dropped
+  // left, because the connection manager opens a session again only after
+  // the old connection's RST has left
   logic [SESSIONS-1:0] rst_this_open;
   logic [SESSIONS-1:0] was_closed;
   always_ff @(posedge clk) begin

@@ -60,6 +60,7 @@ module tb;
   wire [SESSIONS-1:0] frame_busy = frame_busy_test | rst_frame;
   logic [SESSIONS-1:0] rst_owed = '0;
   logic [SESSIONS-1:0] rst_held = '0;
+  logic [SESSIONS-1:0] rst_syn_sent = '0;
   wire [SESSIONS-1:0] synack_ready;
   logic [SESSIONS*4-1:0] tcp_state = '0;
   logic spec_busy = 1'b0;
@@ -260,8 +261,9 @@ module tb;
   end
 
   // Arbiter model: an owed RST is granted once its session has a built slot
-  // and the test no longer holds it back, reads the slot for RST_CYCLES and
-  // is owed until its frame ends
+  // (rst_syn_sent stands for a session closed from SYN-SENT) and the test no
+  // longer holds it back, reads the slot for RST_CYCLES and is owed until its
+  // frame ends
   localparam int RST_CYCLES = 12;
 
   initial begin
@@ -269,7 +271,7 @@ module tb;
       step();
       for (int s = 0; s < SESSIONS; s++) begin
         if (!rst && rst_owed[s] && !rst_held[s] && !rst_frame[s] &&
-            (synack_ready[s] || tmpl_ready[s])) begin
+            (synack_ready[s] || tmpl_ready[s] || rst_syn_sent[s])) begin
           log("rst", s, {30'd0, synack_ready[s], tmpl_ready[s]});
           rst_frame[s] = 1'b1;
           fork
@@ -672,14 +674,23 @@ module tb;
     trace.delete();
 
 
-    // A RST owed from SYN-SENT has no slot left after the close, so OPEN does
-    // not wait for it
-    command(`MTOE_CMD_INSERT, 21, 0, `MTOE_REFUSE_NONE, "insert with a RST that cannot leave");
+    // A RST owed in SYN-SENT and still waiting when the session closed from
+    // there leaves from the SYN slot in CLOSED, and OPEN waits for it too
+    command(`MTOE_CMD_INSERT, 21, 0, `MTOE_REFUSE_NONE, "insert with a RST owed in SYN-SENT");
     trace.delete();
+    rst_syn_sent[21] = 1'b1;
+    rst_held[21] = 1'b1;
     rst_owed[21] = 1'b1;
-    command(`MTOE_CMD_OPEN, 21, 32'hD00, `MTOE_REFUSE_NONE, "OPEN with a RST that cannot leave");
-    expect_trace('{"build syn", "open", "hev 1"}, 21, "OPEN with a RST that cannot leave");
-    rst_owed[21] = 1'b0;
+    fork
+      command(`MTOE_CMD_OPEN, 21, 32'hD00, `MTOE_REFUSE_NONE, "OPEN with a RST owed in SYN-SENT");
+      begin
+        step(100);
+        check(trace.size() == 0, "OPEN with a RST owed in SYN-SENT: slot rebuilt before the RST");
+        rst_held[21] = 1'b0;
+      end
+    join
+    expect_trace('{"rst", "build syn", "open", "hev 1"}, 21, "OPEN with a RST owed in SYN-SENT");
+    rst_syn_sent[21] = 1'b0;
     trace.delete();
 
     set_state(25, `MTOE_ST_SYN_SENT);

@@ -1279,15 +1279,11 @@ module tb;
   endtask
 
   // A RST owed by a CLOSED session with neither slot ready waits for the
-  // SYN-slot rebuild and leaves without the SYN options. One that never
-  // gets a slot (owed in SYN-SENT when the session closed) is dropped when
-  // the session opens again, so the new connection sends its SYN and
-  // nothing else.
+  // SYN-slot rebuild and leaves without the SYN options
   task automatic rst_without_slot(int s, string what);
     bytes_t exp;
     Frame f;
     logic [31:0] rst_seq = m_snd_nxt[s];
-    logic [31:0] isn = 32'h5EED_0000 + 32'(s * 3);
 
     st_state[s] = `MTOE_ST_CLOSED;
     tmpl_ready[s] = 1'b0;
@@ -1300,12 +1296,59 @@ module tb;
     get_frame(f);
     compare(f, exp, {what, " RST after the rebuild"});
     apply_ctl(s, `MTOE_CTL_RST);
+  endtask
 
-    // Reopen with a RST of the old connection still owed
+  // A RST owed in SYN-SENT (the answer to an unacceptable ACK) is still
+  // waiting behind an order when the session closes from SYN-SENT. It leaves
+  // in CLOSED from the SYN slot of that connection, without options, and the
+  // session then opens again and sends its SYN and nothing else.
+  task automatic rst_after_syn_sent(int s, int o, int t, string what);
+    bytes_t exp_r;
+    bytes_t exp_o;
+    Frame fr;
+    Frame fo;
+    longint start;
+    logic [31:0] old_isn = 32'h5EED_0000 + 32'(s * 3);
+    logic [31:0] isn = 32'h7A11_0000 + 32'(s * 5);
+    logic [31:0] rst_seq = 32'h0BAD_ACC0 + 32'(s);
+
+    tmpl_ready[s] = 1'b0;
     synack_ready[s] = 1'b0;
-    ctl(s, `MTOE_CTL_RST, rst_seq + 32'd1000);
-    tick(60);
-    if (rx_q.size() != 0 || tvalid) error({what, ": RST sent from no slot"});
+    open_connection(s, old_isn);
+    m_snd_nxt[s] = old_isn;
+    m_ip_id[s] = 0;
+    m_fin_sent[s] = 0;
+    st_state[s] = `MTOE_ST_SYN_SENT;
+    st_snd_una[s] = old_isn;
+    st_snd_lim[s] = old_isn + 1;
+    check_ctl(s, `MTOE_CTL_SYN, 0, {what, " SYN"});
+
+    launch_order(o, t, 0, int'(cycle));
+    exp_o = expect_order(o, t, m_snd_nxt[o], ord_pay);
+    exp_r = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+    ctl(s, `MTOE_CTL_RST, rst_seq);
+    st_state[s] = `MTOE_ST_CLOSED;
+    get_frame(fo);
+    compare(fo, exp_o, {what, " order"});
+    b_valid[o] = 1;
+    b_seq[o]   = m_snd_nxt[o];
+    b_type[o]  = t;
+    b_pay[o]   = ord_pay;
+    m_snd_nxt[o] += ord_pay.size();
+    m_ip_id[o]++;
+
+    start = cycle;
+    while (rx_q.size() == 0 && cycle - start < 2000) @(negedge clk);
+    if (rx_q.size() == 0) begin
+      error({what, ": RST owed in SYN-SENT never sent after the close"});
+    end else begin
+      get_frame(fr);
+      compare(fr, exp_r, {what, " RST in CLOSED"});
+      apply_ctl(s, `MTOE_CTL_RST);
+    end
+    tick(4);
+    if (rst_owed[s]) error({what, ": rst_owed after the RST left"});
+
     open_connection(s, isn);
     m_snd_nxt[s] = isn;
     m_ip_id[s] = 0;
@@ -1594,6 +1637,7 @@ module tb;
     mac_mode = MODE_FULL;
     reopen_under_rst(3, 0, "reopen under a RST");
     rst_without_slot(3, "RST without a built slot");
+    rst_after_syn_sent(3, 0, 1, "RST owed in SYN-SENT after the close");
     rst_owed_cut(1, 2, 1, "RST owed across a cut");
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin
