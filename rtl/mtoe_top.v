@@ -973,6 +973,7 @@ module mtoe_top #(
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
+      .rst_owed    (rst_owed),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),

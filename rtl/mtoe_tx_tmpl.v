@@ -23,6 +23,7 @@ module mtoe_tx_tmpl #(
     input  wire [       SESSION_W-1:0] prm_session,
     input  wire [`MTOE_PRM_ADDR_W-1:0] prm_addr,
     input  wire [                31:0] prm_data,
+    input  wire [        SESSIONS-1:0] rst_owed,
 
     // Build requests
     input  wire                 bld_valid,
@@ -139,6 +140,7 @@ module mtoe_tx_tmpl #(
   wire prm_stored = (prm_addr >= PRM_FIRST) && (prm_addr <= PRM_LAST);
   wire [PRM_INDEX_W-1:0] prm_index = prm_addr[PRM_INDEX_W-1:0] - PRM_FIRST[PRM_INDEX_W-1:0];
   wire prm_push_ready;
+  wire prm_held;
   wire prm_pend;
   wire [PRM_ENTRY_W-1:0] prm_head;
   wire prm_drain;
@@ -151,7 +153,7 @@ module mtoe_tx_tmpl #(
   ) u_prm_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(prm_valid && prm_stored),
+      .s_valid(prm_valid && prm_stored && !prm_held),
       .s_ready(prm_push_ready),
       .s_data ({prm_session, prm_index, prm_data}),
       .m_valid(prm_pend),
@@ -161,8 +163,11 @@ module mtoe_tx_tmpl #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Ready only on queue room, so a write to a word kept elsewhere may wait too
-  assign prm_ready = prm_push_ready;
+  // Ready only on queue room, so a write to a word kept elsewhere may wait too.
+  // A write to a session that owes a RST waits until the RST has left, because
+  // the build that RST may still need reads the old connection's parameters.
+  assign prm_held  = rst_owed[prm_session];
+  assign prm_ready = prm_push_ready && !prm_held;
 
   wire [SESSION_W-1:0] prm_head_session = prm_head[PRM_ENTRY_W-1-:SESSION_W];
   wire [PRM_INDEX_W-1:0] prm_head_index = prm_head[32+:PRM_INDEX_W];

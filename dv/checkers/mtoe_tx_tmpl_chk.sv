@@ -2,6 +2,7 @@
 `include "mtoe_defs.vh"
 
 module mtoe_tx_tmpl_chk #(
+    parameter SESSIONS  = `MTOE_SESSIONS,
     parameter SESSION_W = 5
 ) (
     input logic clk,
@@ -16,6 +17,7 @@ module mtoe_tx_tmpl_chk #(
     input logic prm_push_ready,
     input logic prm_pend,
     input logic prm_drain,
+    input logic [SESSIONS-1:0] rst_owed,
     input logic tr_en,
     input logic load_now,
     input logic write_now,
@@ -38,6 +40,10 @@ module mtoe_tx_tmpl_chk #(
   a_prm_room :
   assert property (prm_valid && prm_ready && prm_stored |-> prm_push_ready);
 
+  // No parameter write lands while its session owes a RST
+  a_prm_rst_owed :
+  assert property (prm_valid && rst_owed[prm_session] |-> !prm_ready);
+
   // One user of the RAM port per cycle, frame reads first
   a_port_one :
   assert property ($onehot0({tr_en, prm_drain, load_now, write_now}));
@@ -55,6 +61,7 @@ module mtoe_tx_tmpl_chk #(
 endmodule
 
 bind mtoe_tx_tmpl mtoe_tx_tmpl_chk #(
+    .SESSIONS (SESSIONS),
     .SESSION_W(SESSION_W)
 ) u_mtoe_tx_tmpl_chk (
     .clk           (clk),
@@ -68,6 +75,7 @@ bind mtoe_tx_tmpl mtoe_tx_tmpl_chk #(
     .prm_push_ready(prm_push_ready),
     .prm_pend      (prm_pend),
     .prm_drain     (prm_drain),
+    .rst_owed      (rst_owed),
     .tr_en         (tr_en),
     .load_now      (load_now),
     .write_now     (write_now),

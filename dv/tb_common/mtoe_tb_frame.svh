@@ -176,14 +176,20 @@
     repeat (n) @(negedge clk);
   endtask
 
+  // prm_ready can depend on prm_session, so the handshake is taken from the
+  // clock edge rather than read right after the fields change
+  logic prm_handshake = 1'b0;
+
+  always @(posedge clk) prm_handshake <= prm_valid && prm_ready;
+
   task automatic prm_write(int s, logic [11:0] offset, logic [31:0] value);
     @(negedge clk);
     prm_valid   = 1;
     prm_session = SESSION_W'(s);
     prm_addr    = `MTOE_PRM_ADDR_W'((offset - `MTOE_REG_SESSION) >> 2);
     prm_data    = value;
-    while (!prm_ready) @(negedge clk);
     @(negedge clk);
+    while (!prm_handshake) @(negedge clk);
     prm_valid = 0;
   endtask
 

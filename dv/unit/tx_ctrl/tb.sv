@@ -187,6 +187,7 @@ module tb;
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
+      .rst_owed    (rst_owed),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),
@@ -1363,6 +1364,60 @@ module tb;
     synack_ready[s] = 1'b1;
   endtask
 
+  // An ABORT in SYN-RECEIVED owes a RST that waits for the SYN-ACK rebuild.
+  // A host write of a new peer address made meanwhile is held until the RST
+  // has left, so the RST carries the old address and the write then lands.
+  bit prm_taken_seen = 0;
+  longint prm_taken_cycle = 0;
+
+  always @(posedge clk) begin
+    if (!rst && prm_valid && prm_ready && !prm_taken_seen) begin
+      prm_taken_seen  <= 1'b1;
+      prm_taken_cycle <= cycle;
+    end
+  end
+
+  task automatic prm_held_for_rst(int s, string what);
+    bytes_t exp;
+    Frame f;
+    logic [31:0] rst_seq = 32'h0ACE_0000 + 32'(s);
+    logic [31:0] old_ip = p_pip[s];
+    logic [31:0] new_ip = 32'h0B0B_0000 + 32'(s * 11);
+
+    st_state[s] = `MTOE_ST_SYN_RECEIVED;
+    tmpl_ready[s] = 1'b0;
+    synack_ready[s] = 1'b0;
+    tick(2);
+    st_state[s] = `MTOE_ST_CLOSED;
+    ctl(s, `MTOE_CTL_RST, rst_seq);
+    prm_taken_seen = 0;
+    fork
+      prm_write(s, `MTOE_REG_PEER_IP, new_ip);
+      begin
+        tick(20);
+        if (prm_taken_seen) error({what, ": parameter write taken while a RST was owed"});
+        build(s, 0, 1, 0);
+        synack_ready[s] = 1'b1;
+        exp = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
+        get_frame(f);
+        compare(f, exp, {what, " RST with the old address"});
+        apply_ctl(s, `MTOE_CTL_RST);
+        if (prm_taken_seen && prm_taken_cycle <= f.last_cycle) begin
+          error($sformatf("%s: parameter write taken in cycle %0d, RST ended in %0d", what,
+                          prm_taken_cycle, f.last_cycle));
+        end
+      end
+    join
+    if (!prm_taken_seen) error({what, ": parameter write never taken"});
+
+    // The held write reached the parameters: a rebuild carries the new address
+    p_pip[s] = new_ip;
+    build(s, 0, 1, 0);
+    check_ctl(s, `MTOE_CTL_RST, rst_seq + 32'd1, {what, " RST with the new address"});
+    prm_write(s, `MTOE_REG_PEER_IP, old_ip);
+    p_pip[s] = old_ip;
+  endtask
+
   // rst_owed of a session stays high from the RST request until the RST
   // leaves whole, across a cut by an order and the resend, and falls soon
   // after
@@ -1638,6 +1693,7 @@ module tb;
     reopen_under_rst(3, 0, "reopen under a RST");
     rst_without_slot(3, "RST without a built slot");
     rst_after_syn_sent(3, 0, 1, "RST owed in SYN-SENT after the close");
+    prm_held_for_rst(3, "parameter write behind an owed RST");
     rst_owed_cut(1, 2, 1, "RST owed across a cut");
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin

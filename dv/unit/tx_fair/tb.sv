@@ -287,6 +287,8 @@ module tb;
       .exc_spec_data    (exc_spec_data)
   );
 
+  wire [SESSIONS-1:0] rst_owed;
+
   mtoe_tx_tmpl #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W)
@@ -299,6 +301,7 @@ module tb;
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
+      .rst_owed    (rst_owed),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),
@@ -369,7 +372,7 @@ module tb;
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
       .arb_hold      (arb_hold),
-      .rst_owed      ()
+      .rst_owed      (rst_owed)
   );
 
   mtoe_tx_frame #(

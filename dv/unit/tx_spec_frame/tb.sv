@@ -246,6 +246,8 @@ module tb;
   wire mac_tlast;
   wire mac_tuser;
 
+  wire [SESSIONS-1:0] rst_owed;
+
   mtoe_tx_tmpl #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W)
@@ -257,6 +259,7 @@ module tb;
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
+      .rst_owed    (rst_owed),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),
@@ -327,7 +330,7 @@ module tb;
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
       .arb_hold      (arb_hold),
-      .rst_owed      ()
+      .rst_owed      (rst_owed)
   );
 
   mtoe_tx_frame #(
