@@ -72,6 +72,7 @@ module mtoe_conn_mgr #(
     output wire [ SESSIONS-1:0] synack_ready,
     input  wire [ SESSIONS-1:0] frame_busy,
     input  wire [ SESSIONS-1:0] rst_owed,
+    output wire [ SESSIONS-1:0] rst_unbuilt,
 
     input wire [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
     input wire                              spec_busy,
@@ -494,6 +495,11 @@ module mtoe_conn_mgr #(
   assign tmpl_ready   = tmpl_ready_reg;
   assign synack_ready = synack_ready_reg;
   assign conn_closing = closing_reg;
+
+  // Owed RSTs still waiting for the build of their slot, which reads the
+  // session's parameters, so the template unit holds parameter writes for them
+  wire [SESSIONS-1:0] build_bit = (bld_valid_reg || bld_busy_reg) ? built_bit : {SESSIONS{1'b0}};
+  assign rst_unbuilt = rst_owed & (est_pend_reg | syn_pend_reg | build_bit);
 
   // Refusal exceptions
   localparam EXC_SESSION_W = `MTOE_EXC_CODE_LSB - `MTOE_EXC_SESSION_LSB;

@@ -199,6 +199,7 @@ module mtoe_top #(
   wire [               SESSIONS-1:0] synack_ready;
   wire [               SESSIONS-1:0] frame_busy;
   wire [               SESSIONS-1:0] rst_owed;
+  wire [               SESSIONS-1:0] rst_unbuilt;
 
   // Parsed receive beats and header events
   wire                               pb_valid;
@@ -560,6 +561,7 @@ module mtoe_top #(
       .synack_ready     (synack_ready),
       .frame_busy       (frame_busy),
       .rst_owed         (rst_owed),
+      .rst_unbuilt      (rst_unbuilt),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
       .spec_busy_session(spec_busy_session),
@@ -973,7 +975,7 @@ module mtoe_top #(
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
-      .rst_owed    (rst_owed),
+      .rst_unbuilt (rst_unbuilt),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),

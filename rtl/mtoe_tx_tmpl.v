@@ -23,7 +23,7 @@ module mtoe_tx_tmpl #(
     input  wire [       SESSION_W-1:0] prm_session,
     input  wire [`MTOE_PRM_ADDR_W-1:0] prm_addr,
     input  wire [                31:0] prm_data,
-    input  wire [        SESSIONS-1:0] rst_owed,
+    input  wire [        SESSIONS-1:0] rst_unbuilt,
 
     // Build requests
     input  wire                 bld_valid,
@@ -164,9 +164,9 @@ module mtoe_tx_tmpl #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Ready only on queue room, so a write to a word kept elsewhere may wait too.
-  // A write to a session that owes a RST waits until the RST has left, because
-  // the build that RST may still need reads the old connection's parameters.
-  assign prm_held  = rst_owed[prm_session];
+  // A write to a session whose owed RST waits for a build also waits, because
+  // that build must read the old connection's parameters.
+  assign prm_held  = rst_unbuilt[prm_session];
   assign prm_ready = prm_push_ready && !prm_held;
 
   wire [SESSION_W-1:0] prm_head_session = prm_head[PRM_ENTRY_W-1-:SESSION_W];

@@ -17,7 +17,7 @@ module mtoe_tx_tmpl_chk #(
     input logic prm_push_ready,
     input logic prm_pend,
     input logic prm_drain,
-    input logic [SESSIONS-1:0] rst_owed,
+    input logic [SESSIONS-1:0] rst_unbuilt,
     input logic tr_en,
     input logic load_now,
     input logic write_now,
@@ -40,9 +40,9 @@ module mtoe_tx_tmpl_chk #(
   a_prm_room :
   assert property (prm_valid && prm_ready && prm_stored |-> prm_push_ready);
 
-  // No parameter write lands while its session owes a RST
-  a_prm_rst_owed :
-  assert property (prm_valid && rst_owed[prm_session] |-> !prm_ready);
+  // No parameter write lands while an owed RST of its session waits for a build
+  a_prm_rst_unbuilt :
+  assert property (prm_valid && rst_unbuilt[prm_session] |-> !prm_ready);
 
   // One user of the RAM port per cycle, frame reads first
   a_port_one :
@@ -75,7 +75,7 @@ bind mtoe_tx_tmpl mtoe_tx_tmpl_chk #(
     .prm_push_ready(prm_push_ready),
     .prm_pend      (prm_pend),
     .prm_drain     (prm_drain),
-    .rst_owed      (rst_owed),
+    .rst_unbuilt   (rst_unbuilt),
     .tr_en         (tr_en),
     .load_now      (load_now),
     .write_now     (write_now),

@@ -61,6 +61,7 @@ module tb;
   logic [SESSIONS-1:0] rst_owed = '0;
   logic [SESSIONS-1:0] rst_held = '0;
   logic [SESSIONS-1:0] rst_syn_sent = '0;
+  wire [SESSIONS-1:0] rst_unbuilt;
   wire [SESSIONS-1:0] synack_ready;
   logic [SESSIONS*4-1:0] tcp_state = '0;
   logic spec_busy = 1'b0;
@@ -127,6 +128,7 @@ module tb;
       .synrcv_ws_ok     (synrcv_ws_ok),
       .frame_busy       (frame_busy),
       .rst_owed         (rst_owed),
+      .rst_unbuilt      (rst_unbuilt),
       .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
@@ -605,6 +607,26 @@ module tb;
     check(!rst_owed[6] && !synack_ready[6], "OPEN with a RST owed: flags after OPEN");
     trace.delete();
 
+    // rst_unbuilt holds the host's parameter writes while an owed RST waits
+    // for the build of its slot, and only then
+    syn_received_closed(7, 1'b1, 1'b0);
+    rst_held[7] = 1'b1;
+    rst_owed[7] = 1'b1;
+    step(2);
+    check(rst_unbuilt == (32'd1 << 7), "rst_unbuilt with the SYN-ACK rebuild pending");
+    frame_busy_test[7] = 1'b0;
+    while (!synack_ready[7]) begin
+      check(rst_unbuilt[7], "rst_unbuilt fell before the rebuild was done");
+      step();
+    end
+    step();
+    check(rst_unbuilt == '0 && rst_owed[7], "rst_unbuilt with the slot built and the RST owed");
+    rst_held[7] = 1'b0;
+    step(RST_CYCLES + 4);
+    check(!rst_owed[7] && rst_unbuilt == '0, "RST of session 7 not sent");
+    expect_trace('{"build syn", "rst"}, 7, "rst_unbuilt");
+    trace.delete();
+
     // The same with BUILD, whose build must also be the last one of the slot
     syn_received_closed(6, 1'b0, 1'b1);
     rst_owed[6] = 1'b1;
@@ -664,6 +686,7 @@ module tb;
         begin
           step(400);
           check(trace.size() == 0, "OPEN behind a held RST: slot rebuilt before the RST");
+          check(!rst_unbuilt[12], "rst_unbuilt with the control slot built");
           rst_held[12] = 1'b0;
         end
       join

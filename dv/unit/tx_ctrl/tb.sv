@@ -137,6 +137,11 @@ module tb;
   logic arb_hold;
   logic [SESSIONS-1:0] rst_owed;
 
+  // The connection manager's view of owed RSTs whose slot build is still to
+  // come, modelled from the builds this testbench starts
+  logic [SESSIONS-1:0] slot_unbuilt = '0;
+  wire [SESSIONS-1:0] rst_unbuilt = rst_owed & slot_unbuilt;
+
   // Published state driven by the testbench
   logic [`MTOE_STATE_W-1:0] st_state[SESSIONS];
   logic [31:0] st_rcv_nxt[SESSIONS];
@@ -187,7 +192,7 @@ module tb;
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
-      .rst_owed    (rst_owed),
+      .rst_unbuilt (rst_unbuilt),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),
@@ -1365,8 +1370,9 @@ module tb;
   endtask
 
   // An ABORT in SYN-RECEIVED owes a RST that waits for the SYN-ACK rebuild.
-  // A host write of a new peer address made meanwhile is held until the RST
-  // has left, so the RST carries the old address and the write then lands.
+  // A host write of a new peer address made meanwhile is held until the
+  // rebuild is done, so the RST carries the old address and the write then
+  // lands.
   bit prm_taken_seen = 0;
   longint prm_taken_cycle = 0;
 
@@ -1389,22 +1395,26 @@ module tb;
     synack_ready[s] = 1'b0;
     tick(2);
     st_state[s] = `MTOE_ST_CLOSED;
+    slot_unbuilt[s] = 1'b1;
     ctl(s, `MTOE_CTL_RST, rst_seq);
     prm_taken_seen = 0;
     fork
       prm_write(s, `MTOE_REG_PEER_IP, new_ip);
       begin
+        longint built;
         tick(20);
-        if (prm_taken_seen) error({what, ": parameter write taken while a RST was owed"});
+        if (prm_taken_seen) error({what, ": parameter write taken before the rebuild"});
         build(s, 0, 1, 0);
+        built = cycle;
+        slot_unbuilt[s] = 1'b0;
         synack_ready[s] = 1'b1;
         exp = expect_ctl(s, `MTOE_CTL_RST, rst_seq);
         get_frame(f);
         compare(f, exp, {what, " RST with the old address"});
         apply_ctl(s, `MTOE_CTL_RST);
-        if (prm_taken_seen && prm_taken_cycle <= f.last_cycle) begin
-          error($sformatf("%s: parameter write taken in cycle %0d, RST ended in %0d", what,
-                          prm_taken_cycle, f.last_cycle));
+        if (prm_taken_seen && prm_taken_cycle < built) begin
+          error($sformatf("%s: parameter write taken in cycle %0d, rebuild done in %0d", what,
+                          prm_taken_cycle, built));
         end
       end
     join

@@ -287,8 +287,6 @@ module tb;
       .exc_spec_data    (exc_spec_data)
   );
 
-  wire [SESSIONS-1:0] rst_owed;
-
   mtoe_tx_tmpl #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W)
@@ -301,7 +299,7 @@ module tb;
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
-      .rst_owed    (rst_owed),
+      .rst_unbuilt ('0),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),
@@ -372,7 +370,7 @@ module tb;
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
       .arb_hold      (arb_hold),
-      .rst_owed      (rst_owed)
+      .rst_owed      ()
   );
 
   mtoe_tx_frame #(

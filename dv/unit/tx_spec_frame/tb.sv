@@ -246,8 +246,6 @@ module tb;
   wire mac_tlast;
   wire mac_tuser;
 
-  wire [SESSIONS-1:0] rst_owed;
-
   mtoe_tx_tmpl #(
       .SESSIONS (SESSIONS),
       .SESSION_W(SESSION_W)
@@ -259,7 +257,7 @@ module tb;
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
-      .rst_owed    (rst_owed),
+      .rst_unbuilt ('0),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),
@@ -330,7 +328,7 @@ module tb;
       .txs_session   (txs_session),
       .txs_kind      (txs_kind),
       .arb_hold      (arb_hold),
-      .rst_owed      (rst_owed)
+      .rst_owed      ()
   );
 
   mtoe_tx_frame #(
