@@ -358,25 +358,46 @@ ports and sequence number before OPEN or BUILD rewrites the SYN slot
 owes on ``rst_owed``, from the request until the frame ends, because a cut
 RST is put back only at its end. The connection manager holds the
 SYN-slot build of OPEN and BUILD while the RST of the command's session
-is owed and can still leave, that is while the session has a built slot
-(``tmpl_ready`` or ``synack_ready``) or a control-slot build or SYN-ACK
-rebuild is pending or running. The pending builds take the port in the
-meantime, so after an ABORT in SYN-RECEIVED that landed before the
-rebuild, the rebuild runs, the RST goes out from it, and only then does
-OPEN rewrite the slot. We register the selected flag, so the grant path
-sees one flop.
+is owed. The pending builds take the port in the meantime, so after an
+ABORT in SYN-RECEIVED that landed before the rebuild, the rebuild runs,
+the RST goes out from it, and only then does OPEN rewrite the slot. We
+register the owed flag of the command's session, so the grant path sees
+one flop.
+
+Every owed RST has a slot to leave from, which is what keeps that hold
+from stalling OPEN. In a synchronised state it is the control slot or its
+pending build, in SYN-RECEIVED and after an ABORT there it is the SYN-ACK
+rebuild, and in SYN-SENT it is the SYN slot that OPEN built. A session
+that closes from SYN-SENT keeps that SYN slot until the next OPEN or BUILD
+rebuilds it, and those wait for the RST, so the arbiter remembers per
+session that the last state before CLOSED was SYN-SENT and lets an owed
+RST leave from the SYN slot in CLOSED too. That covers the answer to an
+unacceptable ACK in SYN-SENT (<SEQ=SEG.ACK><CTL=RST>, RFC 9293 section
+3.10.7.3) that is still waiting when CLOSE or the SYN retry limit closes
+the session. Such a RST has no options, as in SYN-SENT. The arbiter never
+drops an owed RST.
 
 The wait is bounded by the RST's own trip: its build, behind at most one
 pending build per session, then the round-robin of control frames behind
 orders, which the fairness hold serves one frame
 per ``MTOE_STARVE_LIMIT`` cycles. Only the MAC holding ``tready`` low can
 stretch it further, and then the SYN of the OPEN could not leave either.
-A RST owed in SYN-SENT (the answer to an unacceptable ACK) that is still
-waiting when the session closes from SYN-SENT has no slot it may use in
-CLOSED, so OPEN does not wait for it. The arbiter drops it as the
-published state leaves CLOSED, which is the only RST it ever drops there.
 OPEN and BUILD also clear ``synack_ready`` and cancel a SYN-ACK rebuild
 left by the last connection as their build starts.
+
+The rebuild that an owed RST leaves from reads the session's header
+parameters when it runs, which can be long after the ABORT. A host that
+writes the parameters of the session's next connection in that time would
+otherwise send the RST to the new peer. The connection manager therefore
+reports on ``rst_unbuilt`` every session that owes a RST while a
+control-slot build or SYN-ACK rebuild of it is pending or running, and the
+template unit holds ``prm_ready`` low for a write to such a session. The
+register block holds the AXI4-Lite write with it. Once the slot is built
+the write goes through even if the RST is still waiting for the link,
+because in CLOSED no build of the session can run before the RST has left
+(OPEN and BUILD wait for it), so the parameters no longer reach the RST.
+That keeps a host that reconfigures a session during a long MAC stall
+from waiting for the stall.
 
 Receive path
 ------------

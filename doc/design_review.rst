@@ -16,7 +16,10 @@ ABORT in SYN-RECEIVED sends from the SYN slot. Rows DR-38 to DR-41 come
 from the change that holds OPEN and BUILD while the old connection owes a
 RST. Rows DR-42 to DR-44 come from a reading of every place where the
 session engine reads SND.NXT, after ``close_abort_start`` found the first.
-Row DR-45 was found by the slot assertion of the buffer proof.
+Row DR-45 was found by the slot assertion of the buffer proof. Rows DR-46
+to DR-50 close the weaknesses that the known-issues list carried for the
+owed RST, the fairness hold, the window probe and the RTO limit with
+``RETRY`` of 1.
 Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
@@ -357,8 +360,9 @@ fail, and does.
        again is never granted after it.
      - low
      - No RTL fault. Assertion ``a_rst_of_this_open`` added to the
-       arbiter checker.
-     - ``dv/unit/tx_ctrl`` (fires with the drop removed)
+       arbiter checker. Since DR-46 the arbiter drops no owed RST, and the
+       assertion checks that OPEN waits for it.
+     - ``dv/unit/tx_ctrl``, top-level tests that reopen sessions
    * - DR-34
      - A RST from the SYN slot cut by an order and sent again could reuse
        a stale address sum.
@@ -427,11 +431,13 @@ fail, and does.
        from SYN-SENT can never be granted in CLOSED, so a hold on it would
        stall OPEN forever.
      - high
-     - The hold applies only while the session has a built slot or a
-       pending or running build. Such a RST is dropped when the state
-       leaves CLOSED, as before.
-     - ``dv/unit/conn_mgr`` (OPEN with a RST that cannot leave),
-       ``dv/unit/tx_ctrl`` (RST without a built slot)
+     - First the hold applied only while the session had a built slot or
+       a pending or running build, and such a RST was dropped at reopen.
+       DR-46 replaced that. The RST now leaves from the SYN slot in
+       CLOSED, so the hold applies to every owed RST and never stalls.
+     - ``dv/unit/conn_mgr`` (OPEN with a RST owed in SYN-SENT),
+       ``dv/unit/tx_ctrl`` (RST without a built slot,
+       ``rst_after_syn_sent``)
    * - DR-42
      - An ABORT is taken, and an order of the session commits in one of
        the next four cycles, before CLOSED is published. The order ends
@@ -479,3 +485,67 @@ fail, and does.
      - ``dv/unit/rtx_buf`` (``commit_slot_race``, both the list return and
        the detached list, failed before the fix), ``rtx_buf_pages``
        (``a_slot_free``, bounded at depth 23)
+   * - DR-46
+     - A peer's ACK in SYN-SENT fails SEG.ACK = ISS + 1 and owes
+       <SEQ=SEG.ACK><CTL=RST>. Before the RST is granted, CLOSE (or the SYN
+       retry limit) closes the session from SYN-SENT. The arbiter lets a
+       RST use the SYN slot only in SYN-SENT or with ``synack_ready``, so
+       the RST waits in CLOSED, OPEN does not wait for it, and it is
+       dropped when the state leaves CLOSED. RFC 9293 section 3.10.7.3
+       requires it to be sent.
+     - medium
+     - The arbiter remembers that the last state before CLOSED was
+       SYN-SENT and sends the RST from the SYN slot in CLOSED, without
+       options. Every owed RST now has a slot, so the connection manager
+       holds OPEN and BUILD on any owed RST, and the drop at reopen is
+       gone.
+     - ``dv/unit/tx_ctrl`` (``rst_after_syn_sent``), ``dv/unit/conn_mgr``
+       (OPEN with a RST owed in SYN-SENT), both failed before the fix,
+       assertions ``a_rst_slot`` and ``a_cmd_build_after_rst``,
+       ``owed_rst_syn_sent``
+   * - DR-47
+     - ABORT in SYN-RECEIVED before the SYN-ACK rebuild has run. The host
+       sees the ABORT done and writes the next connection's ``PEER_IP``
+       and ``PORTS``. The rebuild reads them, and the owed RST leaves with
+       the new peer's addresses and ports, so the old peer never gets it
+       and the new peer gets a RST it cannot match.
+     - medium
+     - ``prm_ready`` is low while the session of the write owes a RST
+       whose slot build is pending or running (``rst_unbuilt``), so the
+       host's write waits until the rebuild has read the old parameters.
+       In CLOSED no other build of the session can come before the RST
+       leaves.
+     - ``dv/unit/tx_ctrl`` (``prm_held_for_rst``, failed before the fix),
+       ``dv/unit/conn_mgr`` (``rst_unbuilt``), assertion
+       ``a_prm_rst_unbuilt``, ``abort_synrcvd_prm_write``
+   * - DR-48
+     - Several requests wait behind a continuous stream of orders. The
+       fairness hold counts from the last grant of any frame, so they are
+       served one frame per hold, and the last of 32 waits about 32
+       holds.
+     - none
+     - Stated as the rule in the interface specification (Readiness),
+       because each hold costs the strategy a frame slot. Nothing is lost
+       or repeated, and every request is served.
+     - ``dv/unit/tx_fair``, ``starve_guard``, ``tx_arb_hold``
+   * - DR-49
+     - A window probe built just before the peer's window update is taken
+       is still sent, and ``wnd_blocked`` can be wrong for one cycle after
+       a message length write.
+     - none
+     - Stated in the interface specification. The late probe is a valid
+       ACK at SND.UNA - 1 that the peer answers, and a one-cycle error of
+       ``wnd_blocked`` can at most move a probe.
+     - None for these two cases. ``dv/unit/timers`` covers window probes
+       in general.
+   * - DR-50
+     - ``RETRY`` of 1. A partial ACK is taken after the timers flagged the
+       first RTO expiry as the limit but before the session engine took
+       it, and the connection is aborted although the peer made progress.
+     - none
+     - Stated in the interface specification. With ``RETRY`` of 1 the host
+       asks for the abort at the first expiry, and the ACK would have had
+       the same outcome a few cycles later. A fix needs the timers and the
+       session engine to agree on which restart an expiry was counted
+       after.
+     - ``dv/unit/rx_tcp`` (RTO limit race)

@@ -228,12 +228,13 @@ options in the order NOP, NOP, timestamps (when requested), MSS, then NOP,
 window scale (when requested), so TSval and TSecr sit at the same bytes as
 in every later frame.
 
-A RST sent before the control slot is built (in SYN-SENT, SYN-RECEIVED, or
-after an ABORT from SYN-RECEIVED) is read from the SYN slot but carries
-neither MSS nor window scale. It has the timestamp option only when the
-slot has been rebuilt with timestamps agreed (``synack_ready`` set), so in
-SYN-SENT it has no options. Its header is therefore 54, 58, 66 or 70 bytes
-like any other frame, with a data offset of 5 or 8. For example, an ABORT
+A RST sent before the control slot is built (in SYN-SENT, SYN-RECEIVED,
+after an ABORT from SYN-RECEIVED, or in CLOSED after the session closed
+from SYN-SENT) is read from the SYN slot but carries neither MSS nor window
+scale. It has the timestamp option only when the slot has been rebuilt
+with timestamps agreed (``synack_ready`` set), so in SYN-SENT, and after a
+close from there, it has no options. Its header is therefore 54, 58, 66 or
+70 bytes like any other frame, with a data offset of 5 or 8. For example, an ABORT
 in SYN-RECEIVED after a peer SYN with timestamps and window scale sends
 a 66-byte RST (no VLAN tag) at SEQ = ISS + 1 with TSecr zero.
 
@@ -446,7 +447,12 @@ retransmissions and control segments. The wait is counted from the last
 grant of any frame that was not withdrawn, so when several requests are
 waiting behind a continuous stream of orders they are served one frame per
 hold, in class order, and repeated withdrawals cannot hold a request back
-past the limit. The frame that ends a starvation hold, and a fast
+past the limit. This is the intended rule rather than a wait per request,
+because every hold costs the strategy a frame slot, and one frame per hold
+keeps the order latency bounded while every request is still served. For
+example, with an ACK owed on each of 32 sessions behind a continuous
+stream of orders, the last ACK leaves about 32 x 257 cycles (25 us) after
+its request. The frame that ends a starvation hold, and a fast
 retransmission that ends a hold, is neither cut nor withdrawn. For example,
 an ACK that has waited 300 cycles is granted in the cycle after the
 order's tlast is accepted, ``s_start_ready`` rises one cycle later, and an
@@ -736,22 +742,42 @@ Where requests meet
    * - Control or retransmission request and the close of its session
      - A request still waiting in the arbiter when the published state of
        its session shows CLOSED is dropped, including one whose frame was
-       cut and not yet resent. Only the RST owed on ABORT or on the retry
-       limit is still sent. A request that arrives with CLOSED already
-       published is dropped the same way. A dropped request takes its cut
-       with it, so the first frame of the session's next connection can
-       be cut. A retransmission read that finds nothing left to send also
+       cut and not yet resent. Only an owed RST is still sent. A request
+       that arrives with CLOSED already published is dropped the same way.
+       A dropped request takes its cut with it, so the first frame of the
+       session's next connection can be cut. A retransmission read that finds nothing left to send also
        drops the request and its cut.
    * - Owed RST and OPEN or BUILD of its session
      - The RST belongs to the old connection and is sent first, with its
-       addresses, ports and SEQ (RFC 9293 section 3.10.5). The command's
-       SYN-slot build waits until the RST frame has ended whole, and a
-       SYN-ACK rebuild or control-slot build still pending for the old
-       connection runs before it, so the RST has a slot to leave from.
-       ``cmd_done`` comes correspondingly later. The exception is a RST
-       owed in SYN-SENT when the session closed from there, which may use
-       no slot in CLOSED. OPEN does not wait for it, and it is dropped when
-       the published state leaves CLOSED.
+       addresses, ports and SEQ (RFC 9293 sections 3.10.5 and 3.10.7.3).
+       The command's SYN-slot build waits until the RST frame has ended
+       whole, and a SYN-ACK rebuild or control-slot build still pending for
+       the old connection runs before it, so the RST has a slot to leave
+       from. ``cmd_done`` comes correspondingly later. This includes the
+       RST owed in SYN-SENT (the answer <SEQ=SEG.ACK><CTL=RST> to an
+       unacceptable ACK) when the session closed from SYN-SENT before it
+       was sent. It leaves in CLOSED from the SYN slot of that connection,
+       without options. No owed RST is ever dropped.
+   * - Owed RST and a host write to a session parameter register of its
+       session
+     - The RST leaves from a template slot, and a build reads the
+       parameters. A write whose turn on the parameter bus comes while the
+       RST is owed and the build of its slot (the SYN-ACK rebuild, or the
+       control-slot build after the handshake) is still pending or running
+       is held there, with its write response and every write behind it,
+       until that build is done. Once the session is CLOSED, no other
+       build of it can come before the RST has left, because OPEN and
+       BUILD wait for it, so the RST carries the addresses, ports and SEQ
+       of the connection that owes it. The RST of an ABORT is owed from the cycle of the ABORT's
+       ``cmd_done``, so a write made once ``CMD_STATUS`` shows the ABORT
+       done is covered. For example, after an ABORT in SYN-RECEIVED whose
+       SYN-ACK rebuild has not yet run, a write of a new ``PEER_IP`` is
+       answered only after that rebuild, and the RST leaves with the old
+       ``PEER_IP``. A write while the RST's slot is already built is not
+       held, because it changes no slot. The hold covers every parameter
+       register. A write made while the connection is still open
+       (including while the ABORT is running) is a write to the live
+       connection, and the next build of the session uses it.
    * - FIN-WAIT-2 with no FIN from the peer
      - The session closes when the long timer, armed with the
        ``TIME_WAIT`` interval on entering FIN-WAIT-2, expires.
@@ -773,7 +799,12 @@ Where requests meet
        ACK was taken after the previous RTO expiry of the session, the
        expiry at the limit is handled as an ordinary one (a retransmission
        from the new SND.UNA and a backoff). On the first expiry of a run
-       (``RETRY`` of 1) only an ACK of everything outstanding is caught.
+       (``RETRY`` of 1) there is no previous expiry, so only an ACK of
+       everything outstanding is caught. An ACK of part of it, taken after
+       the timers flagged the expiry but before the session engine took it,
+       does not stop the abort. This is allowed, because with ``RETRY`` of
+       1 the host asks for the abort at the first expiry, and the outcome is
+       the one the same ACK would have had a few cycles later.
    * - BUILD and a SYN retransmission of the session
      - They never meet. BUILD is refused with STATE unless the session is
        CLOSED, and a CLOSED session has no SYN to resend. The state check
@@ -884,7 +915,18 @@ Published state
      - The ``order_ready`` bit of the session's longest startable type is
        low only because the peer's window is too small. It lags the state
        behind it by one cycle more than ``order_ready``. The timers send
-       window probes at the RTO interval while it is high.
+       window probes at the RTO interval while it is high. In the two
+       cycles after a ``MSG_LEN01`` or ``MSG_LEN23`` write it can be wrong
+       for one cycle, because the changed type's bit is held low for a
+       cycle and the longest type is picked again a cycle after the write.
+       This is allowed, because the timers act on a change only if it is
+       still there when their service for the session runs a cycle later,
+       so at most a window probe moves.
+   * - ``rst_unbuilt``
+     - ``mtoe_conn_mgr``
+     - ``rst_owed`` of the session is high and a control-slot build or
+       SYN-ACK rebuild of the session is pending or running. Not
+       registered.
    * - ``ts_now``
      - ``mtoe_timers``
      - The TSval clock, one count per ``TS_DIV`` microsecond ticks.
@@ -901,10 +943,12 @@ parameter register (``PEER_MAC_LO`` to ``ISN``) as a valid/ready
 handshake with ``prm_session`` (the ``SESSION`` register at the time of
 the write), ``prm_addr`` (the register's byte offset minus 0x100, divided
 by four) and ``prm_data``. Only ``mtoe_tx_tmpl`` drives ``prm_ready``,
-high while its 16-entry parameter write queue has room, and the other
-units take the write in the handshake cycle. ``mtoe_regs`` holds
-``prm_valid`` and the write fields until the handshake, and holds the
-AXI4-Lite write response and the write channel with them. Each unit keeps
+high while its 16-entry parameter write queue has room and
+``rst_unbuilt`` of ``prm_session`` is low, and the other units take the
+write in the handshake cycle. ``prm_ready`` therefore depends on ``prm_session`` in
+the same cycle. ``mtoe_regs`` holds ``prm_valid`` and the write fields
+until the handshake, and holds the AXI4-Lite write response and the write
+channel with them. Each unit keeps
 the fields it needs.
 ``mtoe_tx_tmpl`` keeps the header parameters of every session,
 ``mtoe_tx_spec`` the message lengths, ``mtoe_rx_tcp`` the TCP parameters
@@ -937,11 +981,11 @@ Only one command is in progress at a time.
   build (OPEN, BUILD or the rebuild before a SYN-ACK) is not started while
   ``frame_busy`` of its session is high, so a SYN already granted is sent
   whole from the old slot. The build of OPEN and BUILD is also not
-  started while ``rst_owed`` of its session is high and the session has a
-  built slot or a pending or running build that the RST can leave from.
-  ``rst_owed`` is sampled into a flop, so the build is requested two
-  cycles after the last cycle the RST was owed at the earliest, and the
-  other builds take the port while the command waits.
+  started while ``rst_owed`` of its session is high. Every owed RST has a
+  built slot, or a pending or running build, that it can leave from, so
+  the wait ends. ``rst_owed`` is sampled into a flop, so the build is
+  requested two cycles after the last cycle the RST was owed at the
+  earliest, and the other builds take the port while the command waits.
 * ``open_*``, a one-cycle broadcast sent after the SYN slot is built and
   before the OPEN event reaches the session engine. ``mtoe_tx_frame`` sets
   SND.NXT to the ISN, clears the IP ID and the FIN-sent bit, and
@@ -1028,7 +1072,8 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
        ``mtoe_tx_frame`` takes the frame. While ``tmpl_ready`` of the
        session is low only SYN, SYN-ACK and RST are granted and every other
        request waits, so no frame reads a control slot that is not built.
-       Such a RST is sent from the SYN slot, and only in SYN-SENT or while
+       Such a RST is sent from the SYN slot, and only in SYN-SENT, in
+       CLOSED when the last state before it was SYN-SENT, or while
        ``synack_ready`` of the session is set, in any state including
        CLOSED.
    * - ``rtx_*``

@@ -156,28 +156,6 @@ Weaknesses
   cycle would therefore keep the commit in the slot and the next order
   from starting. The session engine sends one close per connection, so
   this cannot happen in the engine.
-* The fairness hold counts the wait from the last grant of any frame, not
-  per request, so several requests waiting behind a continuous stream of
-  orders are served one frame per hold.
-* A window probe built just before the peer reopens its window is still
-  sent, about 50 cycles after the reopening. It is a harmless duplicate
-  ACK, but it is not needed. ``wnd_blocked`` can also be wrong for one
-  cycle after a message length write, which only moves a window probe.
-* With ``RETRY`` at 1 the RTO limit is the first expiry of its run, so an
-  ACK of only part of the outstanding data, taken just after that expiry
-  was handed to the session engine, does not stop the abort. An ACK of
-  everything outstanding does, and with ``RETRY`` of 2 or more any
-  advance of SND.UNA does (``unit:rx_tcp``, RTO limit race).
-* A SYN-ACK rebuild reads the session parameters current when it runs.
-  If the host writes new addresses for a session after an ABORT in
-  SYN-RECEIVED but before the rebuild of that connection has read them,
-  the owed RST leaves with the new addresses. The rebuild waits only for a
-  SYN retransmission in flight and for other pending builds, so the window
-  is short, but no rule keeps the host out of it.
-* A RST owed in SYN-SENT (the answer to an unacceptable ACK) that is still
-  waiting when the session closes from SYN-SENT is dropped at the next
-  OPEN instead of being sent, because CLOSED lets a RST use the SYN slot
-  only once it holds the agreed options.
 * The specification gives no verdict latency, and it does not say whether
   delivery sends a segment that its flags already fail or where the
   prediction goes after a frame that the parser drops once its header has

@@ -17,9 +17,12 @@ in the cycle after the parameter bus handshake, at the earliest two cycles
 after the write, and no other write is taken until it is. The template
 unit queues parameter writes and stores them in cycles without a frame
 read, so with the MAC taking a beat every cycle a burst of parameter
-writes is slowed to the rate the queue drains, and no write is lost. A read of a local register is answered in the cycle after the
-read address is taken, and a read of a counter in the cycle after that,
-because counters are read through a registered port. One write and one read
+writes is slowed to the rate the queue drains, and no write is lost. A
+parameter write for a session that owes a RST can also be held until the
+RST's template slot is built, as given under Where requests meet. A read of a local register
+is answered in the cycle after the read address is taken, and a read of a
+counter in the cycle after that, because counters are read through a
+registered port. One write and one read
 can be in progress at once. When a read and a write of the same register
 are taken in the same cycle, the read returns the value from before the
 write.
@@ -521,6 +524,10 @@ Window-probe expiries are neither counted nor flagged.
 While the transmit side reports a session as blocked only by the peer's
 window, its long timer fires every RTO as a window probe. When the window
 opens, a keepalive that was running starts again from its full interval.
+A probe that the session engine requested before it took the peer's
+window update is still sent. It is an ACK at SND.UNA - 1 like every
+probe, which the peer answers with an ACK, so the only cost is one frame
+each way.
 
 Exceptions
 ----------
