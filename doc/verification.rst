@@ -811,6 +811,29 @@ testbench or test, or a failed build) is an error whatever it expects.
        is sent and one PEER_RST record is raised. Both must occur, and the
        drop counters, records and readback must agree with the branch
        taken.
+   * - ``owed_rst_syn_sent``
+     - An unacceptable ACK in SYN-SENT (at or below ISS, or beyond SND.NXT)
+       owes a RST at SEG.ACK, which is held back by a MAC that holds
+       ``tready`` low, behind a window update of another session in 32
+       rounds and on the RST's own frame in 4. The session then closes by
+       CLOSE or ABORT and opens again on a new 4-tuple and ISN, written
+       either while the old connection is in SYN-SENT or after the close,
+       with the MAC released 0 to 500 cycles after the close. Exactly one
+       RST with the old addresses, ports and SEQ, IP ID 1 and no options
+       must leave before the new SYN, and the new connection must carry an
+       order.
+   * - ``abort_synrcvd_prm_write``
+     - ABORT in SYN-RECEIVED after a crossed SYN with timestamps, then new
+       peer addresses and ports written 0 to 40 cycles after
+       ``CMD_STATUS`` shows the ABORT done. In 41 rounds the MAC holds a
+       SYN retransmission granted before the crossed SYN, so the SYN-ACK
+       rebuild cannot run until 100 cycles after the ABORT, and in 41 the
+       link is idle. The RST must carry the old addresses, ports and
+       SEQ = ISS + 1 with a 66 or 70-byte header and TSecr zero, in the
+       held rounds the first write must not be answered before the MAC is
+       released, nothing may reach the new 4-tuple before the next OPEN,
+       and the next connection must use the new parameters and carry an
+       order.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
@@ -822,8 +845,9 @@ model's right edge at the frame's ACK (an ACK that was never the model's
 RCV.NXT fails), the SYN-ACK of a simultaneous open, every data frame being
 either the current order or a retransmission of the first unacknowledged
 segment whose every byte equals the model's committed stream at its SEQ
-(across the wrap of 2^32), every RST being one the model expects, ports quiet from the
-second reset cycle, REFUSED one cycle after its start, the opcode shown in
+(across the wrap of 2^32), every RST being one the model expects and
+carrying the addresses and ports of the connection that owes it, ports
+quiet from the second reset cycle, REFUSED one cycle after its start, the opcode shown in
 ``CMD_STATUS``, and at the end the session readback, all four
 ``order_ready`` bits of every session, the order results,
 the exception counts by code and the record fields. Every LATE_STROBE

@@ -165,6 +165,7 @@ void Bench::reset(int cycles) {
     abort_done[s] = 0;
     fast_owed[s] = false;
     close_published[s] = 0;
+    left_syn_sent[s] = 0;
     una_history_[s].clear();
   }
   orders.clear();
@@ -262,6 +263,8 @@ void Bench::on_rx_frame(const MacRx::Entered& entered, bool link_idle) {
   if (out.session >= 0 && (out.state_after != out.state_before ||
                            model.sessions[out.session].snd_limit() != limit_before[out.session]))
     model.publish(out.session, (int64_t)published, out.state_before, limit_before[out.session]);
+  if (out.session >= 0 && out.state_before == kSynSent && out.state_after != kSynSent)
+    left_syn_sent[out.session] = published;
   if (out.session >= 0 && out.state_before != kClosed && out.state_after == kClosed) {
     close_published[out.session] = published;
     fast_owed[out.session] = false;
@@ -526,22 +529,54 @@ void Bench::on_tx_frame(const MacTx::TxFrame& raw) {
   if (!f.ip_checksum_ok) fail("engine frame: bad IPv4 header checksum");
   if (!f.tcp_checksum_ok) fail("engine frame: bad TCP checksum: %s", hex_dump(raw.bytes, 96).c_str());
   int s = peer.find(f);
+  bool old_key = false;
+  if (s < 0) {
+    s = old_connection_of(f);
+    old_key = s >= 0;
+  }
   if (s < 0) {
     fail("engine frame for no configured session: %s", hex_dump(raw.bytes, 64).c_str());
     return;
   }
   tx_log.push_back(f);
   tx_log_cycle.push_back(raw.first_valid_cycle);
-  note("tx frame: session %d %s SEQ %u ACK %u, %zu bytes of payload", s, flags_text(f.flags).c_str(), f.seq, f.ack,
-       f.payload.size());
-  check_engine_frame(s, f, raw, was_order);
-  peer.from_engine(f, cycle);
+  note("tx frame: session %d %s SEQ %u ACK %u, %zu bytes of payload%s", s, flags_text(f.flags).c_str(), f.seq, f.ack,
+       f.payload.size(), old_key ? ", old connection's addresses" : "");
+  check_engine_frame(s, f, raw, was_order, old_key);
+  // The peer has moved on to the new 4-tuple, so the old connection's RST reaches nobody
+  if (!old_key) peer.from_engine(f, cycle);
 }
 
-void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw, bool was_order) {
+static bool same_key(const Frame& f, const SessionConfig& c) {
+  return f.src_ip == c.local_ip && f.dst_ip == c.peer_ip && f.src_port == c.local_port && f.dst_port == c.peer_port;
+}
+
+// Session whose RST this is when the peer has already moved to a new 4-tuple: one owed by the
+// connection before the latest OPEN, or by the latest connection after its session was given new
+// addresses for the next OPEN
+int Bench::old_connection_of(const Frame& f) const {
+  if (!(f.flags & kRst)) return -1;
+  for (int s = 0; s < kSessions; s++) {
+    if (!old_rst[s].empty() && same_key(f, old_cfg[s])) return s;
+    if (!expected_rst[s].empty() && same_key(f, connection_cfg[s])) return s;
+  }
+  return -1;
+}
+
+void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw, bool was_order, bool old_key) {
   SessionModel& m = model.sessions[s];
-  const SessionConfig& c = m.cfg;
   uint64_t cycle_of_frame = raw.first_valid_cycle;
+  bool reopened = !old_rst[s].empty();
+  bool old_rst_frame = (f.flags & kRst) && reopened &&
+                       std::find(old_rst[s].begin(), old_rst[s].end(), f.seq) != old_rst[s].end();
+  if (old_key && !old_rst_frame &&
+      std::find(expected_rst[s].begin(), expected_rst[s].end(), f.seq) == expected_rst[s].end()) {
+    fail("session %d: RST SEQ %u with the old connection's addresses, which owes no such RST", s, f.seq);
+    return;
+  }
+  if (old_rst_frame && !same_key(f, old_cfg[s]))
+    fail("session %d: RST of the old connection (SEQ %u) does not carry its addresses and ports", s, f.seq);
+  const SessionConfig& c = old_rst_frame ? old_cfg[s] : old_key ? connection_cfg[s] : m.cfg;
 
   // Ethernet and IPv4
   if (f.dst_mac != c.peer_mac || f.src_mac != model.global.mac)
@@ -556,7 +591,6 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
 
   bool syn = f.flags & kSyn;
   bool synack = syn && (f.flags & kAck);
-  bool reopened = !old_rst[s].empty();
 
   // A SYN-ACK granted before an ABORT took effect is sent whole
   if (synack && abort_done[s] && raw.first_valid_cycle <= abort_done[s] && f.seq == abort_iss[s] &&
@@ -570,20 +604,17 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
   }
 
   // RST owed by the connection before the latest OPEN. It must leave before the new SYN.
-  if ((f.flags & kRst) && reopened) {
-    auto it = std::find(old_rst[s].begin(), old_rst[s].end(), f.seq);
-    if (it != old_rst[s].end()) {
-      old_rst[s].erase(it);
-      if (syn_since_open[s]) fail("session %d: RST of the old connection (SEQ %u) after the new SYN", s, f.seq);
-      if (f.flags != kRst || !f.payload.empty())
-        fail("session %d: old connection's RST has flags %s", s, flags_text(f.flags).c_str());
-      if (f.header_bytes != old_header[s])
-        fail("session %d: old connection's RST header of %zu bytes, expected %zu", s, f.header_bytes, old_header[s]);
-      if (old_ip_id[s] >= 0 && f.ip_id != (uint16_t)(old_ip_id[s] + 1))
-        fail("session %d: old connection's RST IP ID %u after %d", s, f.ip_id, old_ip_id[s]);
-      old_ip_id[s] = f.ip_id;
-      return;
-    }
+  if (old_rst_frame) {
+    old_rst[s].erase(std::find(old_rst[s].begin(), old_rst[s].end(), f.seq));
+    if (syn_since_open[s]) fail("session %d: RST of the old connection (SEQ %u) after the new SYN", s, f.seq);
+    if (f.flags != kRst || !f.payload.empty())
+      fail("session %d: old connection's RST has flags %s", s, flags_text(f.flags).c_str());
+    if (f.header_bytes != old_header[s])
+      fail("session %d: old connection's RST header of %zu bytes, expected %zu", s, f.header_bytes, old_header[s]);
+    if (old_ip_id[s] >= 0 && f.ip_id != (uint16_t)(old_ip_id[s] + 1))
+      fail("session %d: old connection's RST IP ID %u after %d", s, f.ip_id, old_ip_id[s]);
+    old_ip_id[s] = f.ip_id;
+    return;
   }
   if (syn && !synack) syn_since_open[s] = true;
 
@@ -598,7 +629,9 @@ void Bench::check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw,
   if (syn) {
     bool want_ws = synack ? m.ws_on : c.want_wscale;
     bool want_ts = synack ? m.ts_on : c.want_ts;
-    if (m.state != (synack ? kSynReceived : kSynSent))
+    // A SYN granted before a crossed SYN moved the session on is sent whole from the old slot
+    bool granted_before = !synack && left_syn_sent[s] && cycle_of_frame < left_syn_sent[s] + kGrantToFirstBeat;
+    if (m.state != (synack ? kSynReceived : kSynSent) && !granted_before)
       fail("session %d: %s in state %s", s, synack ? "SYN-ACK" : "SYN", state_name(m.state));
     if (f.seq != m.iss) fail("session %d: SYN SEQ %u, ISN %u", s, f.seq, m.iss);
     if (synack && f.ack != m.rcv_nxt)

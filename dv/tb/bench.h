@@ -190,6 +190,12 @@ class Bench {
   uint32_t abort_iss[model::kSessions] = {};
   uint32_t abort_rcv_nxt[model::kSessions] = {};
   bool syn_since_open[model::kSessions] = {};
+  // Configuration at the latest OPEN of each session and at the OPEN before it. A RST still owed
+  // by the older connection must carry its addresses and ports.
+  model::SessionConfig connection_cfg[model::kSessions];
+  model::SessionConfig old_cfg[model::kSessions];
+  // Cycle in which a received segment's move out of SYN-SENT was published
+  uint64_t left_syn_sent[model::kSessions] = {};
 
  private:
   void hook();
@@ -202,7 +208,8 @@ class Bench {
   void on_order_finish(const Strategy::Running& run);
   void on_result(const Strategy::ResultEvent& event);
   void on_segment(const Strategy::Segment& segment);
-  void check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw, bool was_order);
+  void check_engine_frame(int s, const Frame& f, const MacTx::TxFrame& raw, bool was_order, bool old_key);
+  int old_connection_of(const Frame& f) const;
   void predict_order(PendingOrder& order);
   model::OrderRecord record_of(PendingOrder& order);
   void account_strobes(PendingOrder& order);

@@ -67,6 +67,25 @@ void Peer::send_frame(int s, const Frame& frame, int gap) {
   if (action == kDuplicate) send_bytes(bytes, false, gap);
 }
 
+void Peer::send_crossed_syn(int s, uint32_t engine_iss) {
+  Session& p = sessions_[s];
+  p.irs = engine_iss;
+  p.rcv_nxt = engine_iss + 1;
+  Frame syn = make_segment_at(s, p.iss, kSyn, {});
+  syn.ack = 0;
+  syn.window = (uint16_t)std::min<uint32_t>(65535, p.cfg.window);
+  syn.options.has_mss = true;
+  syn.options.mss = p.cfg.mss;
+  syn.options.has_ts = p.cfg.offer_ts;
+  syn.options.tsval = tsval();
+  syn.options.tsecr = 0;
+  syn.options.has_wscale = p.cfg.offer_wscale;
+  syn.options.wscale = p.cfg.wscale;
+  p.snd_nxt = p.iss + 1;
+  p.state = kSynReceived;
+  send_frame(s, syn);
+}
+
 void Peer::send_data(int s, const Bytes& data, size_t segment_size, int gap) {
   Session& p = sessions_[s];
   for (size_t at = 0; at < data.size(); at += segment_size) {

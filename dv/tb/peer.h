@@ -76,6 +76,8 @@ class Peer {
   void send_ack(int s);
   void send_fin(int s);
   void retransmit(int s, uint32_t seq, int gap = -1);
+  // A SYN without ACK after the engine's own SYN with ISS engine_iss, a simultaneous open
+  void send_crossed_syn(int s, uint32_t engine_iss);
 
   uint32_t tsval() const;
   int find(const Frame& frame) const;

@@ -164,7 +164,9 @@ int Bench::command(int s, int opcode, uint64_t timeout) {
       old_rst[s] = expected_rst[s];
       expected_rst[s].clear();
       old_ip_id[s] = last_ip_id_[s];
-      old_header[s] = (m.cfg.vlan ? 58u : 54u) + (m.ts_on ? 12u : 0u);
+      old_cfg[s] = connection_cfg[s];
+      connection_cfg[s] = m.cfg;
+      old_header[s] = (old_cfg[s].vlan ? 58u : 54u) + (m.ts_on ? 12u : 0u);
       syn_since_open[s] = false;
       una_history_[s].clear();
       model.open(s);

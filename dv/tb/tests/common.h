@@ -101,3 +101,39 @@ inline void align_ts_block(Bench& bench) {
   bench.run_until([&] { uint32_t m = ts_now(bench) % 1000; return m >= 20 && m < 600; }, 2000 * ts_cycles,
                   "TSval phase");
 }
+
+// Engine frames of the log from index `from` on that carry the 4-tuple of configuration c
+inline std::vector<size_t> frames_with_key(const Bench& bench, const model::SessionConfig& c, size_t from) {
+  std::vector<size_t> found;
+  for (size_t i = from; i < bench.tx_log.size(); i++) {
+    const Frame& f = bench.tx_log[i];
+    if (f.src_ip == c.local_ip && f.dst_ip == c.peer_ip && f.src_port == c.local_port && f.dst_port == c.peer_port)
+      found.push_back(i);
+  }
+  return found;
+}
+
+// OPEN of session s with a peer that leaves the SYN unanswered. Returns the ISS once the SYN has
+// left.
+inline uint32_t open_without_answer(Bench& bench, int s, const SessionSetup& setup) {
+  bench.configure_session(s, setup);
+  bench.peer.session(s).answer_syn = false;
+  if (!bench.model.sessions[s].inserted) bench.command(s, reg::kCmdInsert);
+  size_t mark = bench.tx_log.size();
+  bench.command(s, reg::kCmdOpen);
+  bench.run_until([&] { return !frames_with_key(bench, setup.engine, mark).empty(); }, 5000, "SYN");
+  const Frame& syn = bench.tx_log[frames_with_key(bench, setup.engine, mark)[0]];
+  if (syn.flags != kSyn || syn.seq != bench.model.sessions[s].iss)
+    bench.fail("session %d: first frame after OPEN is %s SEQ %u, expected SYN at the ISS %u", s,
+               flags_text(syn.flags).c_str(), syn.seq, bench.model.sessions[s].iss);
+  return bench.model.sessions[s].iss;
+}
+
+// The peer's SYN crossing ours, returned once its last beat has entered. The session is then in
+// SYN-RECEIVED for the model.
+inline void enter_crossed_syn(Bench& bench, int s) {
+  bench.peer.send_crossed_syn(s, bench.model.sessions[s].iss);
+  bench.run_until([&] { return bench.mac_rx.idle(); }, 500, "crossed SYN to enter");
+  if (bench.model.sessions[s].state != model::kSynReceived)
+    bench.fail("session %d: model in %s after the crossed SYN", s, model::state_name(bench.model.sessions[s].state));
+}
