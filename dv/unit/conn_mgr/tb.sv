@@ -60,6 +60,8 @@ module tb;
   wire [SESSIONS-1:0] frame_busy = frame_busy_test | rst_frame;
   logic [SESSIONS-1:0] rst_owed = '0;
   logic [SESSIONS-1:0] rst_held = '0;
+  logic [SESSIONS-1:0] rst_syn_sent = '0;
+  wire [SESSIONS-1:0] rst_unbuilt;
   wire [SESSIONS-1:0] synack_ready;
   logic [SESSIONS*4-1:0] tcp_state = '0;
   logic spec_busy = 1'b0;
@@ -126,6 +128,7 @@ module tb;
       .synrcv_ws_ok     (synrcv_ws_ok),
       .frame_busy       (frame_busy),
       .rst_owed         (rst_owed),
+      .rst_unbuilt      (rst_unbuilt),
       .synack_ready     (synack_ready),
       .tcp_state        (tcp_state),
       .spec_busy        (spec_busy),
@@ -260,8 +263,9 @@ module tb;
   end
 
   // Arbiter model: an owed RST is granted once its session has a built slot
-  // and the test no longer holds it back, reads the slot for RST_CYCLES and
-  // is owed until its frame ends
+  // (rst_syn_sent stands for a session closed from SYN-SENT) and the test no
+  // longer holds it back, reads the slot for RST_CYCLES and is owed until its
+  // frame ends
   localparam int RST_CYCLES = 12;
 
   initial begin
@@ -269,7 +273,7 @@ module tb;
       step();
       for (int s = 0; s < SESSIONS; s++) begin
         if (!rst && rst_owed[s] && !rst_held[s] && !rst_frame[s] &&
-            (synack_ready[s] || tmpl_ready[s])) begin
+            (synack_ready[s] || tmpl_ready[s] || rst_syn_sent[s])) begin
           log("rst", s, {30'd0, synack_ready[s], tmpl_ready[s]});
           rst_frame[s] = 1'b1;
           fork
@@ -603,6 +607,26 @@ module tb;
     check(!rst_owed[6] && !synack_ready[6], "OPEN with a RST owed: flags after OPEN");
     trace.delete();
 
+    // rst_unbuilt holds the host's parameter writes while an owed RST waits
+    // for the build of its slot, and only then
+    syn_received_closed(7, 1'b1, 1'b0);
+    rst_held[7] = 1'b1;
+    rst_owed[7] = 1'b1;
+    step(2);
+    check(rst_unbuilt == (32'd1 << 7), "rst_unbuilt with the SYN-ACK rebuild pending");
+    frame_busy_test[7] = 1'b0;
+    while (!synack_ready[7]) begin
+      check(rst_unbuilt[7], "rst_unbuilt fell before the rebuild was done");
+      step();
+    end
+    step();
+    check(rst_unbuilt == '0 && rst_owed[7], "rst_unbuilt with the slot built and the RST owed");
+    rst_held[7] = 1'b0;
+    step(RST_CYCLES + 4);
+    check(!rst_owed[7] && rst_unbuilt == '0, "RST of session 7 not sent");
+    expect_trace('{"build syn", "rst"}, 7, "rst_unbuilt");
+    trace.delete();
+
     // The same with BUILD, whose build must also be the last one of the slot
     syn_received_closed(6, 1'b0, 1'b1);
     rst_owed[6] = 1'b1;
@@ -662,6 +686,7 @@ module tb;
         begin
           step(400);
           check(trace.size() == 0, "OPEN behind a held RST: slot rebuilt before the RST");
+          check(!rst_unbuilt[12], "rst_unbuilt with the control slot built");
           rst_held[12] = 1'b0;
         end
       join
@@ -672,14 +697,23 @@ module tb;
     trace.delete();
 
 
-    // A RST owed from SYN-SENT has no slot left after the close, so OPEN does
-    // not wait for it
-    command(`MTOE_CMD_INSERT, 21, 0, `MTOE_REFUSE_NONE, "insert with a RST that cannot leave");
+    // A RST owed in SYN-SENT and still waiting when the session closed from
+    // there leaves from the SYN slot in CLOSED, and OPEN waits for it too
+    command(`MTOE_CMD_INSERT, 21, 0, `MTOE_REFUSE_NONE, "insert with a RST owed in SYN-SENT");
     trace.delete();
+    rst_syn_sent[21] = 1'b1;
+    rst_held[21] = 1'b1;
     rst_owed[21] = 1'b1;
-    command(`MTOE_CMD_OPEN, 21, 32'hD00, `MTOE_REFUSE_NONE, "OPEN with a RST that cannot leave");
-    expect_trace('{"build syn", "open", "hev 1"}, 21, "OPEN with a RST that cannot leave");
-    rst_owed[21] = 1'b0;
+    fork
+      command(`MTOE_CMD_OPEN, 21, 32'hD00, `MTOE_REFUSE_NONE, "OPEN with a RST owed in SYN-SENT");
+      begin
+        step(100);
+        check(trace.size() == 0, "OPEN with a RST owed in SYN-SENT: slot rebuilt before the RST");
+        rst_held[21] = 1'b0;
+      end
+    join
+    expect_trace('{"rst", "build syn", "open", "hev 1"}, 21, "OPEN with a RST owed in SYN-SENT");
+    rst_syn_sent[21] = 1'b0;
     trace.delete();
 
     set_state(25, `MTOE_ST_SYN_SENT);

@@ -257,6 +257,7 @@ module tb;
       .prm_session (prm_session),
       .prm_addr    (prm_addr),
       .prm_data    (prm_data),
+      .rst_unbuilt ('0),
       .bld_valid   (bld_valid),
       .bld_ready   (bld_ready),
       .bld_session (bld_session),
