@@ -192,16 +192,22 @@ module mtoe_tx_spec #(
 
   assign s_start_ready = start_ready;
 
-  // Values of the order in its start cycle and after
+  // Values of the order in its start cycle and after. A start is taken only
+  // when no order and no payload packet is open, so we pick the start-cycle
+  // lookup with that idle flag, which comes straight from flops, rather than
+  // with the start itself.
+  wire order_idle = !active_reg && !packet_open_reg;
   wire order_on = start_go || active_reg;
   wire [SESSION_W-1:0] session_cur = start_fire ? s_start_session : session_reg;
-  wire [BEAT_W-1:0] last_cur = start_go ? look_last : last_reg;
-  wire [KEEP_W-1:0] keep_cur = start_go ? look_keep : keep_reg;
+  wire [KEEP_W-1:0] keep_cur = order_idle ? look_keep : keep_reg;
   wire [SEQ_W-1:0] seq_cur = start_fire ? look_snd_nxt : seq_reg;
 
   // Strobes: the order takes them until it is decided, reported or past
   // its checksum request. A refused start swallows its own cycle's strobes.
-  wire live = order_on && !decided_reg && !reported_reg && !csum_done_reg;
+  // The order flags are clear in an idle cycle, where only a start makes the
+  // order live.
+  wire held_live = active_reg && !decided_reg && !reported_reg && !csum_done_reg;
+  wire live = order_idle ? start_go : held_live;
   wire commit_take = live && order_commit && !order_abort;
   wire abort_take = live && order_abort;
   wire abort_convert = active_reg && pend_reg && !decided_reg && order_abort && (pend_code_reg == `MTOE_RES_DEADLINE);
@@ -211,20 +217,21 @@ module mtoe_tx_spec #(
   wire field_take = s_late_valid && live;
   wire field_late = (s_late_valid && !live && !start_refuse) || (field_take && stage_reject);
 
-  // Payload packet
+  // Payload packet. The beat count is zero whenever no packet is open, so
+  // it needs no select by the start.
   wire pay_ready = !rst && (packet_open_reg || start_fire);
   wire pay_fire = s_order_tvalid && pay_ready;
-  wire [COUNT_W-1:0] packet_index = start_fire ? {COUNT_W{1'b0}} : packet_count_reg;
-  wire packet_staged = start_fire ? start_go : packet_staged_reg;
-  wire length_error_cur = start_fire ? 1'b0 : length_error_reg;
-  wire [COUNT_W-1:0] last_wide = {{(COUNT_W - BEAT_W) {1'b0}}, last_cur};
-  wire pay_in_order = (packet_index <= last_wide);
-  wire pay_last = (packet_index == last_wide);
+  wire packet_staged = order_idle ? start_go : packet_staged_reg;
+  wire length_error_cur = order_idle ? 1'b0 : length_error_reg;
+  wire [COUNT_W-1:0] last_wide = {{(COUNT_W - BEAT_W) {1'b0}}, last_reg};
+  wire held_last = (packet_count_reg == last_wide);
+  wire pay_in_order = order_idle || (packet_count_reg <= last_wide);
+  wire pay_last = order_idle ? (look_last == {BEAT_W{1'b0}}) : held_last;
   wire pay_stage = pay_fire && packet_staged && pay_in_order;
   wire length_bad = (s_order_tlast != pay_last) || (s_order_tlast && (s_order_tkeep != keep_cur));
   wire length_now = pay_fire && packet_staged && !length_error_cur && length_bad;
   wire length_exc = pay_fire && s_order_tlast && packet_staged && (length_error_cur || length_now);
-  wire [  COUNT_W-1:0] packet_next_count = (packet_index == {COUNT_W{1'b1}}) ? packet_index : packet_index + 1'b1;
+  wire [  COUNT_W-1:0] packet_next_count = (packet_count_reg == {COUNT_W{1'b1}}) ? packet_count_reg : packet_count_reg + 1'b1;
 
   assign s_order_tready = pay_ready;
 
@@ -296,17 +303,23 @@ module mtoe_tx_spec #(
   wire state_ok = (order_state == `MTOE_ST_ESTABLISHED) || (order_state == `MTOE_ST_CLOSE_WAIT);
 
   // Checksum request: go or poison from the order state, this cycle's strobes
-  // and the published session state and send limit
+  // and the published session state and send limit. A frame is open only
+  // while its order is, so the request never meets a start, and the strobes
+  // and payload checks here use the held order alone to keep the start-cycle
+  // lookup off the go path.
   wire csum_valid = ord_csum_req && frame_reg && !csum_done_reg;
-  wire commit_all = commit_reg || commit_take;
-  wire abort_all = abort_reg || abort_take;
-  wire fold_now = stage_fold_busy || field_take;
-  wire payload_all = stage_payload_ok && !length_error_cur && !length_now;
+  wire held_fire = !rst && s_order_tvalid && packet_open_reg && packet_staged_reg;
+  wire held_bad = (s_order_tlast != held_last) || (s_order_tlast && (s_order_tkeep != keep_reg));
+  wire held_length = held_fire && !length_error_reg && held_bad;
+  wire commit_all = commit_reg || (held_live && order_commit && !order_abort);
+  wire abort_all = abort_reg || (held_live && order_abort);
+  wire fold_now = stage_fold_busy || (held_live && s_late_valid);
+  wire payload_all = stage_payload_ok && !length_error_reg && !held_length;
   wire go = csum_valid && commit_all && !abort_all && payload_all && !fold_now && state_ok && window_ok;
 
   reg [RESULT_W-1:0] csum_code;
   always @(*) begin
-    if (length_now) begin
+    if (held_length) begin
       csum_code = `MTOE_RES_LENGTH;
     end else if (abort_all) begin
       csum_code = `MTOE_RES_ABORTED;
@@ -464,12 +477,13 @@ module mtoe_tx_spec #(
       .clk         (clk),
       .rst         (rst),
       .order_start (start_go),
-      .last_beat   (last_cur),
-      .last_mask   (keep_cur),
+      .order_idle  (order_idle),
+      .start_last  (look_last),
+      .start_mask  (look_keep),
       .order_last  (last_reg),
       .order_mask  (keep_reg),
       .pay_valid   (pay_stage),
-      .pay_index   (packet_index[BEAT_W-1:0]),
+      .pay_index   (packet_count_reg[BEAT_W-1:0]),
       .pay_data    (s_order_tdata),
       .pay_last    (pay_last),
       .late_valid  (field_take),

@@ -14,8 +14,9 @@ module mtoe_tx_spec_stage (
 
     // Order being staged
     input wire                    order_start,
-    input wire [`MTOE_BEAT_W-1:0] last_beat,
-    input wire [`MTOE_KEEP_W-1:0] last_mask,
+    input wire                    order_idle,
+    input wire [`MTOE_BEAT_W-1:0] start_last,
+    input wire [`MTOE_KEEP_W-1:0] start_mask,
     input wire [`MTOE_BEAT_W-1:0] order_last,
     input wire [`MTOE_KEEP_W-1:0] order_mask,
 
@@ -108,18 +109,20 @@ module mtoe_tx_spec_stage (
   reg [KEEP_W-1:0] overlay_mask_reg[0:OVERLAY-1];
   reg [DATA_W-1:0] overlay_data_reg[0:OVERLAY-1];
 
-  wire [BEAT_W:0] arrived = order_start ? {(BEAT_W + 1) {1'b0}} : arrived_reg;
+  // Per-order state is cleared in every idle cycle rather than by the start
+  // itself. A start comes only in an idle cycle, so the clears and the
+  // length of the order never wait for the start-cycle table read.
+  wire [BEAT_W:0] arrived = order_idle ? {(BEAT_W + 1) {1'b0}} : arrived_reg;
 
   // Late field classification
-  wire [KEEP_W-1:0] late_bytes = late_mask & length_mask(late_beat, last_beat, last_mask);
+  wire [KEEP_W-1:0] start_bytes = late_mask & length_mask(late_beat, start_last, start_mask);
+  wire [KEEP_W-1:0] fold_bytes = late_mask & length_mask(late_beat, order_last, order_mask);
+  wire [KEEP_W-1:0] late_bytes = order_idle ? start_bytes : fold_bytes;
   wire field = late_valid && (late_bytes != {KEEP_W{1'b0}});
   wire field_low = (late_beat < FLOP_BEATS);
   wire field_arriving = field && pay_valid && (late_beat == pay_index);
   wire field_arrived = field && ({1'b0, late_beat} < arrived);
-  // A fold never fires in the start cycle, so it takes the order's length
-  // from flops rather than from the start-cycle table read
-  wire [KEEP_W-1:0] fold_bytes = late_mask & length_mask(late_beat, order_last, order_mask);
-  wire field_fold = late_valid && !order_start && field_low && (fold_bytes != {KEEP_W{1'b0}}) &&
+  wire field_fold = late_valid && !order_idle && field_low && (fold_bytes != {KEEP_W{1'b0}}) &&
       ({1'b0, late_beat} < arrived_reg);
   wire field_hold = field && !field_low && !field_arrived && !field_arriving;
   wire [DATA_W-1:0] late_bits = bit_mask(late_bytes);
@@ -128,7 +131,7 @@ module mtoe_tx_spec_stage (
   wire pay_low = (pay_index < FLOP_BEATS);
 
   // Overlay entry search; a new order sees an empty overlay
-  wire [OVERLAY-1:0] overlay_live = order_start ? {OVERLAY{1'b0}} : overlay_valid_reg;
+  wire [OVERLAY-1:0] overlay_live = order_idle ? {OVERLAY{1'b0}} : overlay_valid_reg;
   reg [OVERLAY-1:0] hold_match;
   reg [OVERLAY-1:0] hold_free;
   reg [OVERLAY-1:0] arrive_match;
@@ -156,18 +159,25 @@ module mtoe_tx_spec_stage (
 
   // A field for a regfile beat that has already arrived is refused. Its old
   // bytes would need the regfile's only read port, and beat 16 cannot arrive
-  // before t+16, so no field sent by t+10 is refused for this reason.
-  assign late_reject = field && !field_low && (field_arrived || !hold_room);
+  // before t+16, so no field sent by t+10 is refused for this reason. The
+  // overlay is empty in a start cycle, so the refusal uses the held length.
+  assign late_reject = late_valid && !order_idle && (fold_bytes != {KEEP_W{1'b0}}) && !field_low &&
+      (({1'b0, late_beat} < arrived_reg) || !hold_room);
 
-  // Merge of the arriving beat
-  wire [KEEP_W-1:0] pay_bytes = length_mask(pay_index, last_beat, last_mask);
+  // Merge of the arriving beat. Only beat 0 can arrive in a start cycle.
+  wire [KEEP_W-1:0] start_pay_bytes = length_mask({BEAT_W{1'b0}}, start_last, start_mask);
+  wire [KEEP_W-1:0] held_pay_bytes = length_mask(pay_index, order_last, order_mask);
+  wire [KEEP_W-1:0] pay_bytes = order_idle ? start_pay_bytes : held_pay_bytes;
   wire [DATA_W-1:0] pay_clean = pay_data & bit_mask(pay_bytes);
-  wire [KEEP_W-1:0] early_low = order_start ? {KEEP_W{1'b0}} : early_mask_reg[pay_slot];
+  wire [KEEP_W-1:0] early_low = order_idle ? {KEEP_W{1'b0}} : early_mask_reg[pay_slot];
   wire [KEEP_W-1:0] early_bytes = pay_low ? early_low : arrive_bytes;
   wire [DATA_W-1:0] early_data = pay_low ? stage_reg[pay_slot] : arrive_data;
   wire [DATA_W-1:0] early_bits = bit_mask(early_bytes);
   wire [DATA_W-1:0] pay_base = (early_data & early_bits) | (pay_clean & ~early_bits);
-  wire [DATA_W-1:0] same_bits = field_arriving ? late_bits : {DATA_W{1'b0}};
+  // The merged beat is used only with pay_valid, so the field's own beat
+  // match selects it without waiting for pay_valid
+  wire same_beat = field && (late_beat == pay_index);
+  wire [DATA_W-1:0] same_bits = same_beat ? late_bits : {DATA_W{1'b0}};
   wire [DATA_W-1:0] pay_merged = (late_data & same_bits) | (pay_base & ~same_bits);
 
   // Flop staging
@@ -192,14 +202,14 @@ module mtoe_tx_spec_stage (
     end else begin
       for (mask_beat = 0; mask_beat < FLOP_BEATS; mask_beat = mask_beat + 1) begin
         if (field && field_low && !field_arrived && (late_slot == mask_beat[FLOP_W-1:0])) begin
-          early_mask_reg[mask_beat] <= (order_start ? {KEEP_W{1'b0}} : early_mask_reg[mask_beat]) | late_bytes;
-        end else if (order_start) begin
+          early_mask_reg[mask_beat] <= (order_idle ? {KEEP_W{1'b0}} : early_mask_reg[mask_beat]) | late_bytes;
+        end else if (order_idle) begin
           early_mask_reg[mask_beat] <= {KEEP_W{1'b0}};
         end
       end
       if (pay_valid) begin
         arrived_reg <= arrived + 1'b1;
-      end else if (order_start) begin
+      end else if (order_idle) begin
         arrived_reg <= {(BEAT_W + 1) {1'b0}};
       end
     end
@@ -213,7 +223,7 @@ module mtoe_tx_spec_stage (
       overlay_valid_reg <= {OVERLAY{1'b0}};
     end else begin
       for (valid_entry = 0; valid_entry < OVERLAY; valid_entry = valid_entry + 1) begin
-        if (order_start || (pay_valid && !pay_low && arrive_match[valid_entry])) begin
+        if (order_idle || (pay_valid && !pay_low && arrive_match[valid_entry])) begin
           overlay_valid_reg[valid_entry] <= 1'b0;
         end
         if (field_hold && (hold_merge ? hold_match[valid_entry] : free_first[valid_entry])) begin
@@ -438,7 +448,7 @@ module mtoe_tx_spec_stage (
       if (replay_start) begin
         replay_busy_reg  <= 1'b1;
         replay_index_reg <= {(BEAT_W + 1) {1'b0}};
-        replay_last_reg  <= last_beat;
+        replay_last_reg  <= order_last;
       end else if (replay_issue) begin
         replay_index_reg <= replay_index_reg + 1'b1;
         if (replay_final) begin

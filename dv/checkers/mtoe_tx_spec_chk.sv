@@ -38,7 +38,10 @@ module mtoe_tx_spec_chk #(
     input logic ord_done,
     input logic arb_hold,
 
-    input logic active_reg
+    input logic        active_reg,
+    input logic        frame_reg,
+    input logic        packet_open_reg,
+    input logic [15:0] packet_count_reg
 );
 
   localparam SEQ_W = `MTOE_SEQ_W;
@@ -90,6 +93,14 @@ module mtoe_tx_spec_chk #(
   assert property (@(posedge clk) disable iff (rst) (owed != 2'd0 && !m_result_valid) |-> !s_start_ready);
   a_start_reset :
   assert property (@(posedge clk) rst |-> !s_start_ready && !s_order_tready);
+
+  // Held order state that stands in for the start-cycle values: the beat
+  // count is zero while no packet is open, and a frame is open only with
+  // its order
+  a_count_closed :
+  assert property (@(posedge clk) disable iff (rst) !packet_open_reg |-> packet_count_reg == 16'd0);
+  a_frame_active :
+  assert property (@(posedge clk) disable iff (rst) frame_reg |-> active_reg);
 
   // Fairness hold: from an order's frame end, no start while arb_hold stays high
   logic hold_seen;
@@ -154,6 +165,7 @@ module mtoe_tx_spec_stage_chk (
     input logic rst,
 
     input logic                    order_start,
+    input logic                    order_idle,
     input logic                    field,
     input logic                    field_low,
     input logic                    late_reject,
@@ -225,6 +237,12 @@ module mtoe_tx_spec_stage_chk (
   assert property (@(posedge clk) disable iff (rst) pay_valid && !pay_low |-> !arrive_mismatch);
   a_flop_arrive :
   assert property (@(posedge clk) disable iff (rst) pay_valid && pay_low |-> !arrive_mismatch);
+
+  // A start comes only in an idle cycle, where only beat 0 can arrive
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (rst) order_start |-> order_idle);
+  a_idle_beat :
+  assert property (@(posedge clk) disable iff (rst) order_idle |-> pay_index == '0);
 
   // Late fields for regfile beats that already arrived are never applied
   a_field_low_taken :
