@@ -1,9 +1,16 @@
 # Pre-placement timing of the hierarchical netlist at one corner
+#
+# MTOE_TOP names the top module when the netlist holds one unit alone.
+set top mtoe_top
+if {[info exists ::env(MTOE_TOP)]} {
+  set top $::env(MTOE_TOP)
+}
+
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design mtoe_top
+link_design $top
 read_sdc $::env(SDC_FILE)
 
 # Cells between launch and capture, not counting the launching flop
@@ -34,14 +41,19 @@ puts "hold_wns $corner [sta::format_time [sta::worst_slack_cmd min] 1]"
 
 # Endpoints by unit
 # Flop data pins and macro inputs, grouped by the unit instance that holds
-# them. Output ports form their own group.
+# them, or all in one group for a unit alone. Output ports form their own
+# group.
 set endpoints [dict create]
 set macros [get_cells -hierarchical -filter "ref_name =~ fake*"]
 set pins [concat [all_registers -edge_triggered -data_pins] \
   [get_pins -of_objects $macros -filter "direction == input"]]
 foreach pin $pins {
-  set name [get_full_name $pin]
-  set unit [string range [lindex [split $name /] 0] 2 end]
+  if {$top eq "mtoe_top"} {
+    set name [get_full_name $pin]
+    set unit [string range [lindex [split $name /] 0] 2 end]
+  } else {
+    set unit [string range $top 5 end]
+  }
   dict lappend endpoints $unit $pin
 }
 dict set endpoints outputs [all_outputs]
