@@ -819,6 +819,26 @@ beat, the last tkeep and the launch-at-once bit from that entry without an
 add, and hands the launch to the frame engine, which registers the
 template read. The session's SND.NXT is selected only into registers.
 
+The session and type arrive with the start strobe, so the 128:1 select
+cannot move to an earlier cycle, and we keep what follows it short
+instead. A start is taken only in a cycle in which no order and no payload
+packet is open. The controller uses that idle flag, which comes from
+flops, and not the start itself, to choose between the table read and the
+held order fields. In an idle cycle the payload beat count is already
+zero, the order's strobe flags are clear, and the staging clears its
+overlay, its early-byte masks and its arrival count, so none of these
+waits for the select. The refusal of a late field and the
+checksum decision read only the held order, because the overlay is empty
+in a start cycle and a frame is open only while its order is.
+
+Two things still follow the select, because they need the new order's
+length in its start cycle: the byte mask of payload beat 0 and the
+clipping of a late field taken in that cycle. For example, a 5-byte
+message whose beat 0 arrives with the start stores and sums bytes 0 to 4
+only, and a late field for beat 3 in the same cycle is dropped. These
+paths end in the flop beats, the overlay entries and the first stage of
+the payload sum.
+
 Late fields and the checksum beat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

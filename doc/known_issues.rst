@@ -48,13 +48,36 @@ Targets not yet met or not measured
   The full-size ``mtoe_rx_lookup`` run was stopped in its first routing
   pass after 90 minutes, so no unit over about 10,000 cells has been laid
   out at full size.
-* The start cycle still carries long paths from ``s_start_session``
-  through the 128:1 length-table read into the overlay entry write and the
-  beat sum of ``mtoe_tx_spec_stage`` (44 and 42 levels in a quick Yosys
-  count in generic gates). Beat 0 is taken in the start cycle, so these
-  are real paths. After routing at the reduced size ``mtoe_tx_spec`` meets
-  333 MHz with +89 ps at WC, the least margin of any unit laid out, and it
-  has not been laid out at full size.
+* The start cycle still carries paths from ``s_start_session`` and
+  ``s_start_type`` through the 128:1 length-table read. The byte mask of
+  payload beat 0 and the clipping of a late field taken in the start cycle
+  need the new order's length, so these paths are real. They end in the
+  overlay entries, the flop beats and the first stage of the payload sum
+  of ``mtoe_tx_spec_stage``. The checksum decision, the payload beat count
+  and the staging's per-order clears do not wait for the read. The figures
+  below are before placement at WC, from the flow's ``synth`` step on the
+  unit alone (``MTOE_UNIT=tx_spec``, ``MTOE_SIZE`` full or small) timed by
+  ``syn/synth_timing.tcl`` with ``MTOE_TOP=mtoe_tx_spec``. The reduced-size
+  layout in the README (+89 ps at WC after routing, the least margin of
+  any unit laid out) was run on earlier RTL, and the current RTL has not
+  been laid out at either size.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 28 24 24 24
+
+     * - Size
+       - Setup WNS
+       - Worst output path
+       - Worst register path
+     * - 32 sessions, 1,024 pages
+       - +1,020 ps
+       - ``ord_len``, 17 levels
+       - overlay entry, +1,286 ps, 26 levels
+     * - 8 sessions, 256 pages
+       - +1,062 ps
+       - ``ord_csum_go``, 18 levels
+       - overlay entry, +1,344 ps, 25 levels
 * Start to wire is 2 cycles on an idle link only. Behind a frame in flight
   it is 4 to 5 cycles (``start_behind``), because a beat presented on
   AXI4-Stream cannot change, so the cut beat takes one MAC beat slot (2 or
