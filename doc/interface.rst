@@ -587,7 +587,8 @@ the refusal code, and a refused command raises a CMD_REFUSED exception.
      - Writes the staged key (``LOCAL_IP``, ``PEER_IP``, ``PORTS``) as the
        session's lookup entry.
      - The key is already in the table (DUPLICATE) or the entry is valid
-       (STATE).
+       (STATE). DUPLICATE is given when both hold, as for the session's own
+       key inserted again.
    * - DELETE
      - Removes the session's lookup entry.
      - The session is not CLOSED (STATE).
@@ -675,7 +676,8 @@ Reset
 There is one clock and one reset, so a reset always resets the whole
 engine. It empties every FIFO and pipeline, invalidates every lookup
 entry, marks every session CLOSED, disarms every timer, empties the free
-list and zeroes the counters and configuration registers. RAM contents are
+list, zeroes the counters and returns every register to its reset value
+in the register map (``doc/registers.rst``). RAM contents are
 not reset, and no RAM word is read before it has been written for the
 current connection.
 
