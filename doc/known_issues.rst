@@ -87,25 +87,36 @@ Targets not yet met or not measured
 Formal proofs not complete
 --------------------------
 
-* ``rtx_buf_pages`` is bounded at depth 23. The first splice is reached
-  at step 22, so the bound holds a reservation fill, one order committed
-  and linked, and the owner check of a short segment's splice, but not the
-  page counts in the cycle after it, a four-page reclaim walk, a second
-  commit meeting a reclaim of its session (the DR-3 case, which the buffer
-  unit test and the SVA copy cover), or a detached list returning after a
-  retransmission. The wrapper carries the
-  chain assertions meant to make the page count inductive, and they hold
-  up to the bound. An unbounded proof is out of reach, because the
-  k-induction step on these assertions did not finish in 10 minutes with
-  yices (memories as arrays or mapped to flops) or boolector (``smtbmc``,
-  induction depth 2), so we do not yet know whether they are inductive.
-  The slot assertion holds to the bound, but a commit kept waiting in the
-  slot long enough to meet the next capture needs about 40 cycles from
-  reset, so that case is covered only by ``commit_slot_race`` in the
-  buffer unit test and the SVA copy. The cover task
-  reaches a link and a splice. A commit freed under a close and a close of
-  a list with pages were reached at step 16 in a separate cover run, which
-  is too slow for CI.
+* The buffer proofs are bounded. ``rtx_buf_pages`` checks the page
+  owners, the page counts, the commit slot and the ready reservation to
+  depth 32. That depth holds a four-page reclaim walk, whose splice is
+  first possible at step 30 because the reservation is refilled before a
+  reclaim may start, and the DR-3 case, in which the second commit of a
+  session is captured at step 26, in the cycle that the splice empties the
+  session's one-segment list, and is linked to the empty list at step 27.
+  The cover task reaches both, with the counts checked in the cycle after,
+  and a detached list returned to the free list. The chain assertions make
+  every step three to four times slower, so ``rtx_buf_chain`` checks them
+  with the others only to depth 26 in ``make formal``, and
+  ``rtx_buf_pages_chain`` checks everything to depth 32 in
+  ``make formal-long``. Nothing past depth 32 is proved. A commit kept
+  waiting in the slot long enough to meet the next capture needs about 40
+  cycles from reset, so that case is still covered only by
+  ``commit_slot_race`` in the buffer unit test and by the SVA copy.
+* An unbounded buffer proof is still out of reach. abc pdr did not
+  converge in 20 minutes on the wrapper as it was before the changes
+  below. Yosys checks an assertion in a clocked block one step late,
+  which left each earlier induction step one hypothesis short, so the
+  wrapper's assertions are now combinational. The induction step at
+  depth 1 then failed only on the slot assertion, from a state in which
+  a commit waits in the slot while an order is open. Two helper
+  assertions rule that out (the reservation is never ready while a
+  commit waits, and no commit waits while an order is open), but with
+  them the step did not finish in 11 minutes with yices (memories as
+  arrays) or 10 minutes with bitwuzla (memories mapped to flops). We
+  therefore still do not know whether the set is inductive. The page
+  counts need a counting argument over all pages, which these solvers
+  find hard.
 * ``rx_deliver_order`` is bounded at depth 18. That is enough for one
   frame to be delivered and closed with its status beat, but not for two
   consecutive segments of one session. A cover run (smtbmc yices) first

@@ -981,7 +981,7 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        A second assertion keeps the SRAM word equal to that last write.
      - None beyond reset. Every event input is free.
      - smtbmc yices, k-induction, unbounded (induction depth 6)
-   * - ``rtx_buf_pages``
+   * - ``rtx_buf_pages``, ``rtx_buf_chain``
      - In ``mtoe_rtx_buf_list``, pages on the session lists plus free,
        reserved, never used and in-flight pages always equal ``PAGES``. A
        shadow owner per page follows every list operation and checks the
@@ -990,7 +990,9 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        list), and its counts must match ``buf_pages_used``, the free
        length, the reservation, the commit slot, the detached list and the
        high-water mark. A capture that meets a commit waiting in the slot
-       must link or free that commit in the same cycle. The shadow also
+       must link or free that commit in the same cycle, and
+       ``buf_rsv_ready`` is never high while a commit waits in the slot.
+       ``rtx_buf_chain`` adds the chain assertions. The shadow
        gives each page its position on its chain and the pages left in its
        segment, and chain assertions tie them to the RAMs: the positions of
        one chain are distinct and fill it up to its length, each page's
@@ -1006,7 +1008,8 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        OPEN, and OPENs are at least 8 cycles apart. Reclaims, closes,
        retransmission reads and ``rr_done`` are free, so they meet a commit
        of the same session at every offset.
-     - smtbmc bitwuzla, bounded, depth 23
+     - smtbmc bitwuzla, bounded, depth 32 (``rtx_buf_pages``) and 26
+       (``rtx_buf_chain``), both at depth 32 in ``make formal-long``
    * - ``rx_deliver_order``
      - For a watched session, every status beat on the strategy stream
        answers the verdict of its own segment with the same outcome. A
@@ -1062,20 +1065,76 @@ faults in ``mtoe_tx_spec`` (commit winning a tie with abort, and no abort
 term in the go condition) passed, because the abort then blocks the go
 through the other term, so those two are equivalent to the design.
 
-The chain assertions of the buffer proof were checked the same way, with
-faults in a copy of ``mtoe_rtx_buf_list``, and each bounded run failed.
-The reservation's link write naming the free head instead of the new page
-fails the chain assertion at step 4 (the owner and count assertions alone
-catch it at step 20). A reserved page written one slot too far fails the
-pointer assertion at step 3, ``buf_rsv_ready`` raised whenever a page is
-reserved fails the order assertion at step 4, and the record's page count
-written one too high fails the segment assertion at step 16, a fault
-that the proof without the chain assertions passes at depth 23. A head
-page taken one too high in the fetch state fails the read assertion at
-step 19. The slot assertion has no planted fault that the bound reaches,
-because a capture can meet a waiting commit only about 40 cycles after
-reset. Its SVA copy fails in ``dv/unit/rtx_buf`` (``commit_slot_race``)
-when ``buf_rsv_ready`` is not held low for a waiting commit.
+The buffer proofs share the wrapper ``rtx_buf_pages.sv``. Without the
+define ``PAGES_CHAIN`` it asserts the page owners, the page counts, the
+slot and the ready reservation, and ``rtx_buf_pages`` runs it to depth 32.
+That is the first depth that holds the counts after a four-page reclaim
+walk (its splice is first possible at step 30) and after the DR-3 case, in
+which the second commit of a session is captured at step 26, in the cycle
+that the splice empties the session's one-segment list, and is linked to
+the empty list at step 27. Its cover task reaches both and a detached list
+returned to the free list. ``rtx_buf_chain`` defines ``PAGES_CHAIN`` and
+runs every assertion to depth 26, with a cover task (define
+``PAGES_SHORT``) that reaches a link and a splice.
+``dv/formal/long/rtx_buf_pages_chain.sby`` runs every assertion to depth
+32, and its cover task is the one of ``rtx_buf_pages``. All three map the RAMs and the wrapper's small arrays to flops before
+the solver (``memory_map``), which halves the time per step here, and
+write cover and failure traces through ``vcd_sim``, because dumping every
+signal from bitwuzla took minutes per trace. The assertions are
+combinational, because Yosys checks an assertion in a clocked block one
+step late. The run times below were measured on this 8-core machine with
+other jobs running (load average 12 to 20).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Task
+     - Depth
+     - Time
+   * - ``rtx_buf_pages`` prove
+     - 32
+     - 3 min 34 s
+   * - ``rtx_buf_pages`` cover
+     - 32
+     - 18 s
+   * - ``rtx_buf_chain`` prove
+     - 26
+     - 3 min 3 s
+   * - ``rtx_buf_chain`` cover
+     - 22
+     - 12 s
+   * - ``rtx_buf_pages_chain`` prove (``make formal-long``)
+     - 32
+     - 12 min 18 s
+
+The SVA copy ``mtoe_rtx_buf_pages_chk`` also asserts the ready
+reservation, and its covers ``c_walk_four`` (a four-page splice) and
+``c_meet_linked`` (the DR-3 link) are both hit in ``dv/unit/rtx_buf``.
+
+The chain assertions were checked with faults in a copy of
+``mtoe_rtx_buf_list``, and each bounded run failed. The step numbers in
+this paragraph come from the clocked assertions used then, so each fault
+now fails one step earlier. The reservation's link write naming the free
+head instead of the new page fails the chain assertion at step 4 (the
+owner and count assertions alone catch it at step 20). A reserved page
+written one slot too far fails the pointer assertion at step 3,
+``buf_rsv_ready`` raised whenever a page is reserved fails the order
+assertion at step 4, and the record's page count written one too high
+fails the segment assertion at step 16, a fault that the owner and count
+assertions pass at depth 23. A head page taken one too high in the fetch
+state fails the read assertion at step 19.
+
+The splice's free-list link written at the first page of the acknowledged
+segment instead of its last (so the free list skips the rest of a walked
+segment) fails ``rtx_buf_chain``'s chain assertion at step 25, on a
+two-page segment. ``rtx_buf_pages`` passes that fault at depth 32, because
+no pop follows the broken link within the bound, so only the chain
+assertions catch it. The slot assertion has no planted fault that the
+bound reaches, because a capture can meet a waiting commit only about 40
+cycles after reset. Its SVA copy fails in ``dv/unit/rtx_buf``
+(``commit_slot_race``) when ``buf_rsv_ready`` is not held low for a
+waiting commit.
 
 What is not proved, and why, is listed in the known issues. In short, the
 buffer proof is not unbounded because the induction step on the chain

@@ -559,6 +559,7 @@ module rtx_buf_pages #(
       if (capture_count == 0 || capture_count > u_list.rsv_count_reg) order_error = 1'b1;
     end
     if (u_list.rsv_count_reg > 3'd4) order_error = 1'b1;
+    if (order_open && (u_list.commit_valid_reg || u_list.capture_valid_reg)) order_error = 1'b1;
   end
 
   // A detached list waits for its pin, and no new pin is taken meanwhile
@@ -586,8 +587,12 @@ module rtx_buf_pages #(
   // A capture that meets a commit still waiting in the slot overwrites it
   wire slot_overwrite = u_list.capture_valid_reg && u_list.commit_valid_reg &&
       !(u_list.ev_link || u_list.ev_commit_free);
+  wire ready_waiting = u_list.rsv_ready_reg && u_list.commit_valid_reg;
 
-  always @(posedge clk) begin
+  // Checked combinationally, in the cycle they describe. Yosys checks an
+  // assertion in a clocked block one step late, which costs a step of the
+  // bound and leaves an induction step without its last hypothesis.
+  always @* begin
     if (!rst && !first) begin
       assert (owned + unowned + in_commit + in_detach == PAGES);
       assert (!move_error);
@@ -595,9 +600,10 @@ module rtx_buf_pages #(
 
       // a waiting commit is linked or freed before the next one is captured
       assert (!slot_overwrite);
+      assert (!ready_waiting);
 
-`ifndef PAGES_COVER
-      // chain invariants, left out of the cover task to keep it short
+`ifdef PAGES_CHAIN
+      // chain invariants, three to four times the cost of a step
       assert (!chain_error);
       assert (!pointer_error);
       assert (!segment_error);
@@ -609,11 +615,42 @@ module rtx_buf_pages #(
     end
   end
 
-  // Reachability
+  // A commit that meets a reclaim of its own session waits in the slot. If
+  // the splice empties the list, the commit is then linked to the empty list.
+  wire [CNT_W-1:0] sq_used = u_list.used_reg[u_list.sq_session_reg];
+  wire meet_capture = u_list.capture_valid_reg &&
+      u_list.capture_session_reg == u_list.sq_session_reg;
+  wire meet_slot = u_list.commit_valid_reg && u_list.commit_session_reg == u_list.sq_session_reg;
+  wire splice_meet = u_list.ev_splice && (meet_capture || meet_slot) &&
+      sq_used == {{(CNT_W - 3) {1'b0}}, splice_count};
+  reg meet_pending;
   always @(posedge clk) begin
+    if (rst) meet_pending <= 1'b0;
+    else if (splice_meet) meet_pending <= 1'b1;
+    else if (u_list.ev_link || u_list.ev_commit_free) meet_pending <= 1'b0;
+  end
+  wire meet_linked = u_list.ev_link && meet_pending &&
+      u_list.used_reg[u_list.commit_session_reg] == 0;
+
+  // Cycle after a four-page splice and after the link behind it
+  reg walk_four_done;
+  reg meet_linked_done;
+  always @(posedge clk) begin
+    walk_four_done   <= !rst && u_list.ev_splice && splice_count == 3'd4;
+    meet_linked_done <= !rst && meet_linked;
+  end
+
+  // Reachability. The short set is for runs bounded below step 31.
+  always @* begin
     if (!rst && !first) begin
+`ifdef PAGES_SHORT
       cover (u_list.ev_link);
       cover (u_list.ev_splice);
+`else
+      cover (u_list.ev_detach_free);
+      cover (walk_four_done);
+      cover (meet_linked_done);
+`endif
     end
   end
 

@@ -17,7 +17,15 @@ module mtoe_rtx_buf_pages_chk #(
     input logic                                 detach_valid,
     input logic [         `MTOE_PAGE_CNT_W-1:0] detach_count,
     input logic                                 capture_valid,
-    input logic                                 commit_linked
+    input logic                                 commit_linked,
+    input logic                                 rsv_ready,
+    input logic                                 commit_freed,
+    input logic                                 splice,
+    input logic [                          2:0] splice_count,
+    input logic [         `MTOE_PAGE_CNT_W-1:0] splice_used,
+    input logic                                 capture_same,
+    input logic                                 commit_same,
+    input logic                                 commit_list_empty
 );
 
   localparam CNT_W = `MTOE_PAGE_CNT_W;
@@ -40,6 +48,27 @@ module mtoe_rtx_buf_pages_chk #(
   assert property (@(posedge clk) disable iff (rst)
       capture_valid && commit_valid |-> commit_linked);
 
+  // The reservation is never ready while a commit waits in the slot
+  a_ready_slot_empty :
+  assert property (@(posedge clk) disable iff (rst) rsv_ready |-> !commit_valid);
+
+  // A commit of the reclaimed session, captured or waiting while the splice
+  // empties its one-segment list, and later linked to the empty list
+  logic meet_pending;
+  always_ff @(posedge clk) begin
+    if (rst) meet_pending <= 1'b0;
+    else if (splice && (capture_same || commit_same) && splice_used == CNT_W'(splice_count))
+      meet_pending <= 1'b1;
+    else if (commit_linked) meet_pending <= 1'b0;
+  end
+
+  c_walk_four :
+  cover property (@(posedge clk) disable iff (rst) splice && splice_count == 3'd4);
+
+  c_meet_linked :
+  cover property (@(posedge clk) disable iff (rst)
+      meet_pending && commit_linked && !commit_freed && commit_list_empty);
+
 endmodule
 
 bind mtoe_rtx_buf_list mtoe_rtx_buf_pages_chk #(
@@ -47,16 +76,24 @@ bind mtoe_rtx_buf_list mtoe_rtx_buf_pages_chk #(
     .PAGES   (PAGES),
     .PAGE_W  (PAGE_W)
 ) u_rtx_buf_pages_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .buf_pages_used(buf_pages_used),
-    .free_len      (free_len_reg),
-    .rsv_count     (rsv_count_reg),
-    .high_water    (high_water_reg),
-    .commit_valid  (commit_valid_reg),
-    .commit_count  (commit_count_reg),
-    .detach_valid  (detach_valid_reg),
-    .detach_count  (detach_count_reg),
-    .capture_valid (capture_valid_reg),
-    .commit_linked (ev_link || ev_commit_free)
+    .clk              (clk),
+    .rst              (rst),
+    .buf_pages_used   (buf_pages_used),
+    .free_len         (free_len_reg),
+    .rsv_count        (rsv_count_reg),
+    .high_water       (high_water_reg),
+    .commit_valid     (commit_valid_reg),
+    .commit_count     (commit_count_reg),
+    .detach_valid     (detach_valid_reg),
+    .detach_count     (detach_count_reg),
+    .capture_valid    (capture_valid_reg),
+    .commit_linked    (ev_link || ev_commit_free),
+    .rsv_ready        (rsv_ready_reg),
+    .commit_freed     (ev_commit_free),
+    .splice           (ev_splice),
+    .splice_count     (sq_count),
+    .splice_used      (used_reg[sq_session_reg]),
+    .capture_same     (capture_valid_reg && capture_session_reg == sq_session_reg),
+    .commit_same      (commit_valid_reg && commit_session_reg == sq_session_reg),
+    .commit_list_empty(used_reg[commit_session_reg] == 0)
 );
