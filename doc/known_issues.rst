@@ -116,7 +116,10 @@ Formal proofs not complete
   arrays) or 10 minutes with bitwuzla (memories mapped to flops). We
   therefore still do not know whether the set is inductive. The page
   counts need a counting argument over all pages, which these solvers
-  find hard.
+  find hard. Without the count assertions the step fails at once,
+  because they also bound the unit's counters (a high-water mark of 15
+  with 8 pages), so range assertions on every counter would be the next
+  step.
 * ``rx_deliver_order`` is bounded at depth 18. That is enough for one
   frame to be delivered and closed with its status beat, but not for two
   consecutive segments of one session. A cover run (smtbmc yices) first
