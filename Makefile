@@ -19,7 +19,7 @@ UNIT_COVER := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -MAKE
 #  DECLFILENAME: the macro models keep the PDK's module names.
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint test coverage elab formal model reset-x mutants synth pnr \
+.PHONY: all lint test coverage elab formal formal-long model reset-x mutants synth pnr \
         $(addprefix unit-,$(UNITS)) $(addprefix unit-build-,$(UNITS))
 
 all: lint test elab
@@ -64,6 +64,10 @@ $(addprefix unit-,$(UNITS)): unit-%: unit-build-%
 # SymbiYosys proofs at small sizes, one line per proof
 formal:
 	dv/scripts/run_formal.sh $(BUILD)
+
+# Deeper proofs, too slow for CI
+formal-long:
+	FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-7200} PAR=$${PAR:-2} dv/scripts/run_formal.sh $(BUILD) dv/formal/long
 
 # Every control output known after reset from X, on the RTL in Icarus
 reset-x:

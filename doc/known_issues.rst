@@ -120,18 +120,27 @@ Formal proofs not complete
   because they also bound the unit's counters (a high-water mark of 15
   with 8 pages), so range assertions on every counter would be the next
   step.
-* ``rx_deliver_order`` is bounded at depth 18. That is enough for one
-  frame to be delivered and closed with its status beat, but not for two
-  consecutive segments of one session. A cover run (smtbmc yices) first
-  reaches a good status beat after an earlier good segment of the watched
-  session at step 24, so the bound would have to be 25. At that depth
-  abc bmc3 needed 127 s to step 19 with every step taking more than twice
-  the one before, smtbmc yices reached step 21 in 19 minutes, and abc pdr
-  did not converge in 15 minutes. The assertion that a good segment
-  starts where the previous one ended is therefore exercised only by its
-  SVA copy in simulation. The formal environment also leaves out frames
-  that the parser drops after delivery has started, VLAN tags, payloads
-  over 16 bytes, and session state or window changes.
+* ``rx_deliver_order`` is bounded at depth 18 in ``make formal`` and at
+  depth 25 in ``make formal-long``. Depth 18 holds one frame delivered and
+  closed with its status beat. A good status beat after an earlier good
+  segment of the watched session first comes at step 24, so only the
+  deeper run checks the assertion that a good segment starts where the
+  previous one ended, and only for the second good segment of a session. A
+  third segment, and the beat FIFO overflow at step 31 (see Weaknesses),
+  are beyond both bounds. The byte assertions set the cost. In the deeper
+  run abc bmc3 passed step 18 after 2 min 12 s, step 21 after 10 min 34 s
+  and step 24 after 39 min 25 s, while the status and verdict assertions
+  alone reach depth 20 in 5 s. An unbounded proof is out of reach. abc pdr
+  gave no result in 18 minutes, and k-induction with helper lemmas that
+  tie the SEQ tags of every beat in flight to its segment still needs the
+  frame, event and slot bookkeeping as invariants (at induction depth 10
+  the step did not finish in 3 minutes). With the session engine free it
+  would fail anyway, because of that overflow. Marking one watched SEQ in
+  the data instead of tagging every byte, btormc, and smtbmc with the
+  lemmas were no faster than abc bmc3. The formal environment also leaves
+  out frames that the parser drops after delivery has started, VLAN tags,
+  payloads over 16 bytes, session state or window changes, and a session
+  engine holding more than four events without a verdict.
 * The result of every accepted start within 135 cycles
   (``tx_spec_response``) holds only while the frame engine asks for the
   checksum within 16 cycles of the launch, which is the case at 10 Gb/s on
@@ -192,6 +201,21 @@ Weaknesses
   waiting when the session closes from SYN-SENT is dropped at the next
   OPEN instead of being sent, because CLOSED lets a RST use the SYN slot
   only once it holds the agreed options.
+* The beat FIFO of ``mtoe_rx_deliver`` (8 entries) and its event FIFO
+  (4 entries) take a push without looking at their ready, and the status
+  entry of a delivered segment waits at the head of the beat FIFO for its
+  verdict. A formal probe on the ``rx_deliver_order`` wrapper, with the
+  verdicts held back and three back-to-back frames of one session carrying
+  16 bytes each, fills the beat FIFO and pushes the third segment's status
+  entry into it 31 cycles after reset. That entry is lost, so the strategy
+  would take the third segment's bytes and the next one's under a single
+  status beat. The unit's own checker asserts that this push never
+  happens, and in the engine it cannot, because ``mtoe_rx_tcp`` gives the
+  verdict three cycles after taking the event. The specification states
+  no such bound at the unit's boundary, so a slower session engine would
+  break the good stream. With ``sev_ready`` held low while four events
+  wait, the event FIFO would lose the next one in the same way (found by
+  reading the design, not run).
 * The specification gives no verdict latency, and it does not say whether
   delivery sends a segment that its flags already fail or where the
   prediction goes after a frame that the parser drops once its header has

@@ -1023,7 +1023,7 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
        parser, and the payload is 1 to 16 bytes. Sessions are ESTABLISHED
        with a fixed window edge. Verdicts come in event order, and a good
        one needs ``sev_deliv_seq`` equal to the modelled RCV.NXT.
-     - abc bmc3, bounded, depth 18
+     - abc bmc3, bounded, depth 18 (depth 25 in ``make formal-long``)
 
 ``make formal`` runs ``dv/scripts/run_formal.sh``, which starts the prove
 and cover tasks of every proof, three tasks at a time (``PAR``), each under
@@ -1040,6 +1040,18 @@ Before the chain assertions were added, it took 3 min 6 s under the same
 load as the slower figure. The chain assertions are left out of the buffer's cover task
 (define ``PAGES_COVER``), because they only slow the search for the
 cover traces.
+
+``make formal-long`` runs the proofs in ``dv/formal/long`` in the same way
+and under the same pass rules, two tasks at a time and with a limit of two
+hours per task, because they are too slow for CI. Each keeps its bounded
+form in ``make formal``. ``rx_deliver_order_deep`` reads the wrapper of
+``rx_deliver_order`` and takes its prove task to depth 25 with abc bmc3, so
+the status beat of a second good segment of the watched session, first
+reached at step 24, is checked against the end of the first. Its cover
+task (smtbmc bitwuzla, with ``DELIVER_SECOND`` defined) must reach that
+status beat. On this machine, with other jobs running, the prove task took
+39 min 34 s and the cover task 11 min 40 s, both started together by
+``dv/scripts/run_formal.sh`` as ``make formal-long`` starts them.
 
 Each property also exists as concurrent SVA in ``dv/checkers/formal``,
 bound to the same module, so it runs in Verilator at full size:
@@ -1136,12 +1148,22 @@ cycles after reset. Its SVA copy fails in ``dv/unit/rtx_buf``
 (``commit_slot_race``) when ``buf_rsv_ready`` is not held low for a
 waiting commit.
 
+The delivery proof was checked with two faults in a copy of
+``mtoe_rx_deliver``. The end of the delivered range taken one byte past
+the payload, which also moves the prediction one byte too far, fails the
+byte count assertion at step 15. The prediction update alone moved one
+byte too far passes at depth 18, as it should. The next segment of the
+session is then delivered from a SEQ that is not RCV.NXT, so the session
+engine refuses it and its status is bad, and the verdict puts the
+prediction back. Such a fault costs good segments but leaves the good
+stream exact, which is all that the property states.
+
 What is not proved, and why, is listed in the known issues. In short, the
 buffer proof is not unbounded because the induction step on the chain
 assertions did not finish. The delivery proof
 depends on the event queue, and the depth that two segments of one
-session need takes far longer than CI allows. The only bounded response
-proved is a result for every start, and the arbiter's grant is proved
+session need is reached only in ``make formal-long``. The only bounded
+response proved is a result for every start, and the arbiter's grant is proved
 only up to the hold it raises.
 
 Coverage

@@ -378,6 +378,9 @@ module rx_deliver_order #(
   always @(posedge clk) begin
     if (!first) begin
       cover (status_now && m_strat_tuser);
+`ifdef DELIVER_SECOND
+      cover (status_now && m_strat_tuser && stream_started);
+`endif
       cover (data_now && beat_bytes == 4'd8);
       cover (status_now && !m_strat_tuser);
     end

@@ -42,22 +42,24 @@ module mtoe_rx_deliver_order_chk #(
   } verdict_t;
 
   // Events in order, delivering frames and verdicts per session
-  event_t                     events       [       $];
-  bit                         segments     [SESSIONS] [$];
-  verdict_t                   verdicts     [SESSIONS] [$];
-  int                         bytes        [SESSIONS];
-  logic     [`MTOE_SEQ_W-1:0] good_end     [SESSIONS];
-  bit                         good_known   [SESSIONS];
+  event_t                     events          [       $];
+  bit                         segments        [SESSIONS] [$];
+  verdict_t                   verdicts        [SESSIONS] [$];
+  int                         bytes           [SESSIONS];
+  logic     [`MTOE_SEQ_W-1:0] good_end        [SESSIONS];
+  bit                         good_known      [SESSIONS];
   bit                         error_status;
   bit                         error_bytes;
   bit                         error_order;
+  bit                         good_after_good;
   event_t                     head;
   verdict_t                   v;
 
   always_ff @(posedge clk) begin
     error_status <= 1'b0;
-    error_bytes  <= 1'b0;
-    error_order  <= 1'b0;
+    error_bytes <= 1'b0;
+    error_order <= 1'b0;
+    good_after_good <= 1'b0;
     if (rst) begin
       events.delete();
       for (int s = 0; s < SESSIONS; s++) begin
@@ -101,7 +103,8 @@ module mtoe_rx_deliver_order_chk #(
           if (v.good) begin
             if (bytes[m_strat_tdest] != int'(v.last - v.seq)) error_bytes <= 1'b1;
             if (good_known[m_strat_tdest] && v.seq != good_end[m_strat_tdest]) error_order <= 1'b1;
-            good_end[m_strat_tdest]   <= v.last;
+            good_after_good <= good_known[m_strat_tdest];
+            good_end[m_strat_tdest] <= v.last;
             good_known[m_strat_tdest] <= 1'b1;
           end
         end
@@ -115,6 +118,8 @@ module mtoe_rx_deliver_order_chk #(
   assert property (@(posedge clk) disable iff (rst) !error_bytes);
   a_good_order :
   assert property (@(posedge clk) disable iff (rst) !error_order);
+  c_good_after_good :
+  cover property (@(posedge clk) disable iff (rst) good_after_good);
 
 endmodule
 
