@@ -131,10 +131,10 @@ Formal proofs not complete
   run abc bmc3 passed step 18 after 2 min 12 s, step 21 after 10 min 34 s
   and step 24 after 39 min 25 s, while the status and verdict assertions
   alone reach depth 20 in 5 s. An unbounded proof is out of reach. abc pdr
-  gave no result in 18 minutes, and k-induction with helper lemmas that
+  did not converge in 15 minutes, and k-induction with helper lemmas that
   tie the SEQ tags of every beat in flight to its segment still needs the
   frame, event and slot bookkeeping as invariants (at induction depth 10
-  the step did not finish in 3 minutes). With the session engine free it
+  the step did not finish in 2 minutes). With the session engine free it
   would fail anyway, because of that overflow. Marking one watched SEQ in
   the data instead of tagging every byte, btormc, and smtbmc with the
   lemmas were no faster than abc bmc3. The formal environment also leaves
