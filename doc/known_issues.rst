@@ -109,37 +109,60 @@ Targets not yet met or not measured
 Formal proofs not complete
 --------------------------
 
-* ``rtx_buf_pages`` is bounded at depth 23. The first splice is reached
-  at step 22, so the bound holds a reservation fill, one order committed
-  and linked, and the owner check of a short segment's splice, but not the
-  page counts in the cycle after it, a four-page reclaim walk, a second
-  commit meeting a reclaim of its session (the DR-3 case, which the buffer
-  unit test and the SVA copy cover), or a detached list returning after a
-  retransmission. The wrapper carries the
-  chain assertions meant to make the page count inductive, and they hold
-  up to the bound. An unbounded proof is out of reach, because the
-  k-induction step on these assertions did not finish in 10 minutes with
-  yices (memories as arrays or mapped to flops) or boolector (``smtbmc``,
-  induction depth 2), so we do not yet know whether they are inductive.
-  The slot assertion holds to the bound, but a commit kept waiting in the
-  slot long enough to meet the next capture needs about 40 cycles from
-  reset, so that case is covered only by ``commit_slot_race`` in the
-  buffer unit test and the SVA copy. The cover task
-  reaches a link and a splice. A commit freed under a close and a close of
-  a list with pages were reached at step 16 in a separate cover run, which
-  is too slow for CI.
-* ``rx_deliver_order`` is bounded at depth 18. That is enough for one
-  frame to be delivered and closed with its status beat, but not for two
-  consecutive segments of one session. A cover run (smtbmc yices) first
-  reaches a good status beat after an earlier good segment of the watched
-  session at step 24, so the bound would have to be 25. At that depth
-  abc bmc3 needed 127 s to step 19 with every step taking more than twice
-  the one before, smtbmc yices reached step 21 in 19 minutes, and abc pdr
-  did not converge in 15 minutes. The assertion that a good segment
-  starts where the previous one ended is therefore exercised only by its
-  SVA copy in simulation. The formal environment also leaves out frames
-  that the parser drops after delivery has started, VLAN tags, payloads
-  over 16 bytes, and session state or window changes.
+* The buffer proofs are bounded. ``rtx_buf_pages`` checks the page
+  owners, the page counts, the commit slot and the ready reservation to
+  depth 32. That depth holds a four-page reclaim walk, whose splice is
+  first possible at step 30 because the reservation is refilled before a
+  reclaim may start, and the DR-3 case, in which the second commit of a
+  session is captured at step 26, in the cycle that the splice empties the
+  session's one-segment list, and is linked to the empty list at step 27.
+  The cover task reaches both, with the counts checked in the cycle after,
+  and a detached list returned to the free list. The chain assertions make
+  every step three to four times slower, so ``rtx_buf_chain`` checks them
+  with the others only to depth 26 in ``make formal``, and
+  ``rtx_buf_pages_chain`` checks everything to depth 32 in
+  ``make formal-long``. Nothing past depth 32 is proved. A commit kept
+  waiting in the slot long enough to meet the next capture needs about 40
+  cycles from reset, so that case is still covered only by
+  ``commit_slot_race`` in the buffer unit test and by the SVA copy.
+* An unbounded buffer proof is still out of reach. abc pdr did not
+  converge in 20 minutes on the wrapper as it was before the changes
+  below. Yosys checks an assertion in a clocked block one step late,
+  which left each earlier induction step one hypothesis short, so the
+  wrapper's assertions are now combinational. The induction step at
+  depth 1 then failed only on the slot assertion, from a state in which
+  a commit waits in the slot while an order is open. Two helper
+  assertions rule that out (the reservation is never ready while a
+  commit waits, and no commit waits while an order is open), but with
+  them the step did not finish in 11 minutes with yices (memories as
+  arrays) or 10 minutes with bitwuzla (memories mapped to flops). We
+  therefore still do not know whether the set is inductive. The page
+  counts need a counting argument over all pages, which these solvers
+  find hard. Without the count assertions the step fails at once,
+  because they also bound the unit's counters (a high-water mark of 15
+  with 8 pages), so range assertions on every counter would be the next
+  step.
+* ``rx_deliver_order`` is bounded at depth 18 in ``make formal`` and at
+  depth 25 in ``make formal-long``. Depth 18 holds one frame delivered and
+  closed with its status beat. A good status beat after an earlier good
+  segment of the watched session first comes at step 24, so only the
+  deeper run checks the assertion that a good segment starts where the
+  previous one ended, and only for the second good segment of a session. A
+  third segment, and the beat FIFO overflow at step 31 (see Weaknesses),
+  are beyond both bounds. The byte assertions set the cost. In the deeper
+  run abc bmc3 passed step 18 after 2 min 12 s, step 21 after 10 min 34 s
+  and step 24 after 39 min 25 s, while the status and verdict assertions
+  alone reach depth 20 in 5 s. An unbounded proof is out of reach. abc pdr
+  did not converge in 15 minutes, and k-induction with helper lemmas that
+  tie the SEQ tags of every beat in flight to its segment still needs the
+  frame, event and slot bookkeeping as invariants (at induction depth 10
+  the step did not finish in 2 minutes). With the session engine free it
+  would fail anyway, because of that overflow. Marking one watched SEQ in
+  the data instead of tagging every byte, btormc, and smtbmc with the
+  lemmas were no faster than abc bmc3. The formal environment also leaves
+  out frames that the parser drops after delivery has started, VLAN tags,
+  payloads over 16 bytes, session state or window changes, and a session
+  engine holding more than four events without a verdict.
 * The result of every accepted start within 135 cycles
   (``tx_spec_response``) holds only while the frame engine asks for the
   checksum within 16 cycles of the launch, which is the case at 10 Gb/s on
@@ -178,6 +201,21 @@ Weaknesses
   cycle would therefore keep the commit in the slot and the next order
   from starting. The session engine sends one close per connection, so
   this cannot happen in the engine.
+* The beat FIFO of ``mtoe_rx_deliver`` (8 entries) and its event FIFO
+  (4 entries) take a push without looking at their ready, and the status
+  entry of a delivered segment waits at the head of the beat FIFO for its
+  verdict. A formal probe on the ``rx_deliver_order`` wrapper, with the
+  verdicts held back and three back-to-back frames of one session carrying
+  16 bytes each, fills the beat FIFO and pushes the third segment's status
+  entry into it 31 cycles after reset. That entry is lost, so the strategy
+  would take the third segment's bytes and the next one's under a single
+  status beat. The unit's own checker asserts that this push never
+  happens, and in the engine it cannot, because ``mtoe_rx_tcp`` gives the
+  verdict three cycles after taking the event. The specification states
+  no such bound at the unit's boundary, so a slower session engine would
+  break the good stream. With ``sev_ready`` held low while four events
+  wait, the event FIFO would lose the next one in the same way (found by
+  reading the design, not run).
 * The specification gives no verdict latency, and it does not say whether
   delivery sends a segment that its flags already fail or where the
   prediction goes after a frame that the parser drops once its header has
