@@ -72,7 +72,9 @@ fail, and does.
        keeps the serialisation. That change has not been reviewed.
      - ``dv/unit/rtx_buf`` (commit against reclaim at every offset from -8
        to +8 cycles), model run ``pipeline_dr3``, and the formal proof
-       ``rtx_buf_pages`` (single ownership, bounded at depth 23).
+       ``rtx_buf_pages`` (single ownership, bounded at depth 32, which
+       holds a second commit captured in the cycle a splice empties its
+       session's list).
    * - DR-4
      - A segment with at most 8 payload bytes has one data beat, which is
        also its last beat and must carry the status. The status needs the
@@ -347,8 +349,8 @@ fail, and does.
        rebuild runs after the BUILD, and the owed RST leaves with the
        addresses the BUILD wrote.
      - low
-     - None, listed in the known issues.
-     - None
+     - Fixed by DR-39.
+     - ``dv/unit/conn_mgr`` (BUILD with a RST owed), ``abort_build_rst``
    * - DR-32
      - A RST from the SYN slot of a VLAN-tagged session had no test, so a
        wrong address mask for the tagged beats survived every test.
@@ -484,7 +486,7 @@ fail, and does.
        commit is linked or freed.
      - ``dv/unit/rtx_buf`` (``commit_slot_race``, both the list return and
        the detached list, failed before the fix), ``rtx_buf_pages``
-       (``a_slot_free``, bounded at depth 23)
+       (``a_slot_free``, bounded at depth 32)
    * - DR-46
      - A peer's ACK in SYN-SENT fails SEG.ACK = ISS + 1 and owes
        <SEQ=SEG.ACK><CTL=RST>. Before the RST is granted, CLOSE (or the SYN
