@@ -476,14 +476,17 @@ retransmission always starts from the first segment that ends beyond
 SND.UNA, so a partial ACK that arrives before reclaim has moved the head
 never resends acknowledged data.
 
-The engine is split into five modules. ``mtoe_rx_tcp`` holds the select,
+The engine is split into six modules. ``mtoe_rx_tcp`` holds the select,
 SRAM and forward stages, the write-back stage with its request outputs,
 and the challenge-ACK budget. ``mtoe_rx_tcp_decode`` registers the
 forward-stage compares and runs them through the rule set in
-``mtoe_rx_tcp_decide``, which is combinational. ``mtoe_rx_tcp_tables``
-keeps the published state, the TS.Recent regfile and the host's session
-parameters, and ``mtoe_rx_tcp_queue`` is the queue for timer commands
-and exceptions.
+``mtoe_rx_tcp_decide``, which is combinational. It holds the segment
+rules, and ``mtoe_rx_tcp_host_timer`` holds those for host commands and
+timer expiries. For a segment, ``mtoe_rx_tcp_host_timer`` passes the word
+through unchanged and the segment rules start from its outputs.
+``mtoe_rx_tcp_tables`` keeps the published state, the TS.Recent regfile
+and the host's session parameters, and ``mtoe_rx_tcp_queue`` is the queue
+for timer commands and exceptions.
 
 Retransmission buffer
 ---------------------

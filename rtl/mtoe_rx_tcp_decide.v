@@ -5,6 +5,8 @@
 // decode stage, and gives the new session word and every request the event
 // raises. Segments follow RFC 9293 section 3.10.7 with the RFC 5961 and
 // RFC 7323 checks, in the order PAWS, window, RST, SYN, ACK, text, FIN.
+// Host commands and timer expiries are decided in mtoe_rx_tcp_host_timer,
+// and the segment rules start from its outputs.
 `include "mtoe_defs.vh"
 
 module mtoe_rx_tcp_decide #(
@@ -122,8 +124,8 @@ module mtoe_rx_tcp_decide #(
     output reg  [`MTOE_WSCALE_W-1:0] n_rcv_scale,
     output reg                       n_ts_ok,
     output reg                       n_ws_ok,
-    output reg                       n_req_ts,
-    output reg                       n_req_ws,
+    output wire                      n_req_ts,
+    output wire                      n_req_ws,
     output reg                       n_recovering,
     output reg  [               1:0] n_dup_count,
     output reg                       n_ack_owed,
@@ -144,8 +146,8 @@ module mtoe_rx_tcp_decide #(
     output reg                                buf_close,
     output reg                                est_valid,
     output reg                                synrcv_valid,
-    output reg                                hev_done,
-    output reg  [         `MTOE_REFUSE_W-1:0] hev_refuse,
+    output wire                               hev_done,
+    output wire [         `MTOE_REFUSE_W-1:0] hev_refuse,
     output reg                                drop_valid,
     output reg  [         `MTOE_REASON_W-1:0] drop_reason,
     output reg                                chack_use,
@@ -161,7 +163,6 @@ module mtoe_rx_tcp_decide #(
   localparam TCMD_W = `MTOE_TCMD_W;
   localparam VALUE_W = 32;
   localparam [1:0] EV_SEG = 2'd0;
-  localparam [1:0] EV_HOST = 2'd1;
   localparam [`MTOE_MSS_W-1:0] DEFAULT_MSS = 16'd536;
   localparam [`MTOE_WSCALE_W-1:0] MAX_WSCALE = 4'd14;
 
@@ -179,9 +180,6 @@ module mtoe_rx_tcp_decide #(
 
   wire st_closed = (state == `MTOE_ST_CLOSED);
   wire st_syn_sent = (state == `MTOE_ST_SYN_SENT);
-  wire st_fin_wait = (state == `MTOE_ST_FIN_WAIT_1) || (state == `MTOE_ST_CLOSING) ||
-                     (state == `MTOE_ST_LAST_ACK);
-  wire st_synced = !st_closed && !st_syn_sent;
 
   // Receive window after RCV.NXT moves: the host's window or what is left
   // up to the old right edge, whichever is larger. Data past the edge, which
@@ -191,7 +189,6 @@ module mtoe_rx_tcp_decide #(
   wire [SEQ_W-1:0] rcv_wnd_after_data = data_short ? rcv_wnd_cfg : wnd_data;
   wire [SEQ_W-1:0] rcv_wnd_after_data_fin = data_fin_short ? rcv_wnd_cfg : wnd_data_fin;
   wire [SEQ_W-1:0] rcv_wnd_after_fin = wnd_fin_short ? rcv_wnd_cfg : wnd_fin;
-  wire host_wnd_grows = (hev_data > rcv_wnd);
 
   // SYN-SENT checks (RFC 9293 section 3.10.7.3)
   wire syn_ack_ok = ack_gt_una && !ack_gt_nxt;
@@ -222,7 +219,7 @@ module mtoe_rx_tcp_decide #(
   reg want_challenge;
   reg conn_reset;
   reg keepalive_rearm;
-  reg keepalive_again;
+  wire keepalive_again;
   reg long_restart;
   reg [BASE_SLOTS-1:0] base_tcmd_valid;
   reg [BASE_SLOTS*TCMD_W-1:0] base_tcmd_op;
@@ -232,7 +229,7 @@ module mtoe_rx_tcp_decide #(
   // field is muxed once after them: assigning the fields inside the nested
   // rules costs a 32-bit mux at every level of nesting.
   reg una_from_ack;
-  reg una_from_isn;
+  wire una_from_isn;
   reg wnd_from_seg;
   reg wnd_from_scaled;
   reg wl1_from_seq;
@@ -245,26 +242,25 @@ module mtoe_rx_tcp_decide #(
   reg rwnd_from_data;
   reg rwnd_from_data_fin;
   reg rwnd_from_fin;
-  reg rwnd_from_prm;
-  reg rwnd_from_host;
-  reg cfg_from_prm;
-  reg cfg_from_host;
+  wire rwnd_from_prm;
+  wire rwnd_from_host;
+  wire cfg_from_prm;
+  wire cfg_from_host;
   reg ts_from_seg;
   reg recover_from_nxt;
-  reg fin_end_from_nxt;
+  wire fin_end_from_nxt;
   reg mss_from_seg;
-  reg mss_from_default;
+  wire mss_from_default;
   reg ctl_seq_from_ack;
-  reg ctl_seq_from_nxt;
   reg rtx_una_from_ack;
   reg value0_ack;
-  reg value0_isn;
+  wire value0_isn;
   reg value0_una;
   reg value1_ack;
-  reg value1_isn;
+  wire value1_isn;
   reg value2_deliv;
   reg exc_from_seq;
-  reg exc_from_una;
+  wire exc_from_una;
   reg long_tcmd_valid;
   reg [TCMD_W-1:0] long_tcmd_op;
 
@@ -272,43 +268,120 @@ module mtoe_rx_tcp_decide #(
   assign tcmd_op = {long_tcmd_op, base_tcmd_op};
   assign tcmd_value = {{VALUE_W{1'b0}}, base_tcmd_value};
 
+  // Host commands and timer expiries
+  wire [`MTOE_STATE_W-1:0] ht_state;
+  wire [`MTOE_WSCALE_W-1:0] ht_rcv_scale;
+  wire ht_recovering;
+  wire [1:0] ht_dup_count;
+  wire ht_ack_owed;
+  wire ht_peer_heard;
+  wire ht_una_moved;
+  wire ht_ctl_valid;
+  wire [`MTOE_CTL_W-1:0] ht_ctl_kind;
+  wire ht_rtx_valid;
+  wire [`MTOE_RTX_W-1:0] ht_rtx_kind;
+  wire ht_buf_close;
+  wire [BASE_SLOTS-1:0] ht_tcmd_valid;
+  wire [BASE_SLOTS*TCMD_W-1:0] ht_tcmd_op;
+  wire ht_exc_valid;
+  wire [`MTOE_EXC_CODE_W-1:0] ht_exc_code;
+  wire ht_recover_from_nxt;
+  wire ht_value0_una;
+  wire ht_keepalive_rearm;
+
+  mtoe_rx_tcp_host_timer #(
+      .BASE_SLOTS(BASE_SLOTS)
+  ) u_host_timer (
+      .kind            (kind),
+      .hev_op          (hev_op),
+      .hev_data        (hev_data),
+      .tev_kind        (tev_kind),
+      .tev_limit       (tev_limit),
+      .tev_first       (tev_first),
+      .state           (state),
+      .rcv_wnd         (rcv_wnd),
+      .rcv_scale       (rcv_scale),
+      .req_ts          (req_ts),
+      .req_ws          (req_ws),
+      .recovering      (recovering),
+      .dup_count       (dup_count),
+      .ack_owed        (ack_owed),
+      .peer_heard      (peer_heard),
+      .una_moved       (una_moved),
+      .una_is_fin      (una_is_fin),
+      .outstanding     (outstanding),
+      .prm_req_ts      (prm_req_ts),
+      .prm_req_ws      (prm_req_ws),
+      .prm_wscale      (prm_wscale),
+      .n_state         (ht_state),
+      .n_rcv_scale     (ht_rcv_scale),
+      .n_req_ts        (n_req_ts),
+      .n_req_ws        (n_req_ws),
+      .n_recovering    (ht_recovering),
+      .n_dup_count     (ht_dup_count),
+      .n_ack_owed      (ht_ack_owed),
+      .n_peer_heard    (ht_peer_heard),
+      .n_una_moved     (ht_una_moved),
+      .hev_done        (hev_done),
+      .hev_refuse      (hev_refuse),
+      .ctl_valid       (ht_ctl_valid),
+      .ctl_kind        (ht_ctl_kind),
+      .rtx_valid       (ht_rtx_valid),
+      .rtx_kind        (ht_rtx_kind),
+      .buf_close       (ht_buf_close),
+      .base_tcmd_valid (ht_tcmd_valid),
+      .base_tcmd_op    (ht_tcmd_op),
+      .exc_valid       (ht_exc_valid),
+      .exc_code        (ht_exc_code),
+      .una_from_isn    (una_from_isn),
+      .rwnd_from_prm   (rwnd_from_prm),
+      .rwnd_from_host  (rwnd_from_host),
+      .cfg_from_prm    (cfg_from_prm),
+      .cfg_from_host   (cfg_from_host),
+      .mss_from_default(mss_from_default),
+      .fin_end_from_nxt(fin_end_from_nxt),
+      .recover_from_nxt(ht_recover_from_nxt),
+      .ctl_seq_from_nxt(ctl_seq_nxt),
+      .value0_isn      (value0_isn),
+      .value0_una      (ht_value0_una),
+      .value1_isn      (value1_isn),
+      .exc_from_una    (exc_from_una),
+      .keepalive_rearm (ht_keepalive_rearm),
+      .keepalive_again (keepalive_again)
+  );
+
   always @* begin
     // keep the word unless a rule changes it
-    n_state            = state;
+    n_state            = ht_state;
     n_snd_scale        = snd_scale;
-    n_rcv_scale        = rcv_scale;
+    n_rcv_scale        = ht_rcv_scale;
     n_ts_ok            = ts_ok;
     n_ws_ok            = ws_ok;
-    n_req_ts           = req_ts;
-    n_req_ws           = req_ws;
-    n_recovering       = recovering;
-    n_dup_count        = dup_count;
-    n_ack_owed         = ack_owed;
-    n_peer_heard       = peer_heard;
-    n_una_moved        = una_moved;
+    n_recovering       = ht_recovering;
+    n_dup_count        = ht_dup_count;
+    n_ack_owed         = ht_ack_owed;
+    n_peer_heard       = ht_peer_heard;
+    n_una_moved        = ht_una_moved;
 
     vd_valid           = 1'b0;
     vd_good            = 1'b0;
-    ctl_valid          = 1'b0;
-    ctl_kind           = `MTOE_CTL_NONE;
-    rtx_valid          = 1'b0;
-    rtx_kind           = `MTOE_RTX_FAST;
+    ctl_valid          = ht_ctl_valid;
+    ctl_kind           = ht_ctl_kind;
+    rtx_valid          = ht_rtx_valid;
+    rtx_kind           = ht_rtx_kind;
     reclaim            = 1'b0;
-    buf_close          = 1'b0;
+    buf_close          = ht_buf_close;
     est_valid          = 1'b0;
     synrcv_valid       = 1'b0;
-    hev_done           = 1'b0;
-    hev_refuse         = `MTOE_REFUSE_NONE;
     drop_valid         = 1'b0;
     drop_reason        = `MTOE_DROP_NONE;
     chack_use          = 1'b0;
-    base_tcmd_valid    = 3'b000;
-    base_tcmd_op       = {3 * TCMD_W{1'b0}};
-    exc_valid          = 1'b0;
-    exc_code           = `MTOE_EXC_PEER_RST;
+    base_tcmd_valid    = ht_tcmd_valid;
+    base_tcmd_op       = ht_tcmd_op;
+    exc_valid          = ht_exc_valid;
+    exc_code           = ht_exc_code;
 
     una_from_ack       = 1'b0;
-    una_from_isn       = 1'b0;
     wnd_from_seg       = 1'b0;
     wnd_from_scaled    = 1'b0;
     wl1_from_seq       = 1'b0;
@@ -321,26 +394,16 @@ module mtoe_rx_tcp_decide #(
     rwnd_from_data     = 1'b0;
     rwnd_from_data_fin = 1'b0;
     rwnd_from_fin      = 1'b0;
-    rwnd_from_prm      = 1'b0;
-    rwnd_from_host     = 1'b0;
-    cfg_from_prm       = 1'b0;
-    cfg_from_host      = 1'b0;
     ts_from_seg        = 1'b0;
-    recover_from_nxt   = 1'b0;
-    fin_end_from_nxt   = 1'b0;
+    recover_from_nxt   = ht_recover_from_nxt;
     mss_from_seg       = 1'b0;
-    mss_from_default   = 1'b0;
     ctl_seq_from_ack   = 1'b0;
-    ctl_seq_from_nxt   = 1'b0;
     rtx_una_from_ack   = 1'b0;
     value0_ack         = 1'b0;
-    value0_isn         = 1'b0;
-    value0_una         = 1'b0;
+    value0_una         = ht_value0_una;
     value1_ack         = 1'b0;
-    value1_isn         = 1'b0;
     value2_deliv       = 1'b0;
     exc_from_seq       = 1'b0;
-    exc_from_una       = 1'b0;
 
     mid_state          = state;
     fin_acked          = 1'b0;
@@ -349,463 +412,289 @@ module mtoe_rx_tcp_decide #(
     fin_take           = 1'b0;
     want_challenge     = 1'b0;
     conn_reset         = 1'b0;
-    keepalive_rearm    = 1'b0;
-    keepalive_again    = 1'b0;
+    keepalive_rearm    = ht_keepalive_rearm;
     long_restart       = 1'b0;
 
-    case (kind)
-      EV_SEG: begin
-        vd_valid = 1'b1;
-        if (st_closed) begin
-          drop_valid  = 1'b1;
-          drop_reason = `MTOE_DROP_STATE;
-        end else if (st_syn_sent) begin
-          // handshake reply
-          if (ack_flag && !syn_ack_ok) begin
-            if (!rst_flag) begin
-              ctl_valid        = 1'b1;
-              ctl_kind         = `MTOE_CTL_RST;
-              ctl_seq_from_ack = 1'b1;
-            end
-            drop_valid  = 1'b1;
-            drop_reason = `MTOE_DROP_ACK_INVALID;
-          end else if (rst_flag) begin
-            if (ack_flag) begin
-              conn_reset = 1'b1;
-            end else begin
-              drop_valid  = 1'b1;
-              drop_reason = `MTOE_DROP_RST_INVALID;
-            end
-          end else if (!syn) begin
-            drop_valid  = 1'b1;
-            drop_reason = `MTOE_DROP_STATE;
-          end else begin
-            // TS.Recent is still zero from OPEN
-            rcv_from_syn = 1'b1;
-            n_ts_ok      = ts_agreed;
-            ts_from_seg  = ts_agreed;
-            n_ws_ok      = ws_agreed;
-            n_snd_scale  = !ws_agreed ? 4'd0 : (ws > MAX_WSCALE) ? MAX_WSCALE : ws;
-            n_rcv_scale  = ws_agreed ? rcv_scale : 4'd0;
-            mss_from_seg = 1'b1;
-            n_recovering = 1'b0;
-            n_dup_count  = 2'd0;
-            n_ack_owed   = 1'b0;
-            if (ack_flag) begin
-              // the window of a SYN is never scaled
-              n_state         = `MTOE_ST_ESTABLISHED;
-              una_from_ack    = 1'b1;
-              wnd_from_seg    = 1'b1;
-              max_from_wnd    = 1'b1;
-              wl1_from_seq    = 1'b1;
-              wl2_from_ack    = 1'b1;
-              est_valid       = 1'b1;
-              ctl_valid       = 1'b1;
-              ctl_kind        = `MTOE_CTL_ACK;
-              keepalive_rearm = 1'b1;
-              base_tcmd_valid = 3'b011;
-              base_tcmd_op    = {{TCMD_W{1'b0}}, `MTOE_TCMD_RTT_ACK, `MTOE_TCMD_RTO_STOP};
-              value0_ack      = 1'b1;
-              value1_ack      = 1'b1;
-            end else begin
-              // Simultaneous open. The SYN-ACK waits in the arbiter until the
-              // SYN slot is rebuilt with the options agreed here.
-              n_state         = `MTOE_ST_SYN_RECEIVED;
-              wnd_from_seg    = 1'b1;
-              max_from_wnd    = 1'b1;
-              wl1_from_seq    = 1'b1;
-              synrcv_valid    = 1'b1;
-              ctl_valid       = 1'b1;
-              ctl_kind        = `MTOE_CTL_SYNACK;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_RESTART};
-              value0_una      = 1'b1;
-            end
-          end
-        end else if (paws_fail) begin
-          // RFC 7323 section 5.3
-          ctl_valid   = 1'b1;
-          ctl_kind    = `MTOE_CTL_ACK;
-          drop_valid  = 1'b1;
-          drop_reason = `MTOE_DROP_PAWS;
-        end else if (fin_again) begin
-          // RFC 9293 section 3.10.7.4: acknowledge and restart 2 MSL
-          ctl_valid    = 1'b1;
-          ctl_kind     = `MTOE_CTL_ACK;
-          long_restart = 1'b1;
-        end else if (!acceptable && !synack_again) begin
+    if (kind == EV_SEG) begin
+      vd_valid = 1'b1;
+      if (st_closed) begin
+        drop_valid  = 1'b1;
+        drop_reason = `MTOE_DROP_STATE;
+      end else if (st_syn_sent) begin
+        // handshake reply
+        if (ack_flag && !syn_ack_ok) begin
           if (!rst_flag) begin
-            ctl_valid   = 1'b1;
-            ctl_kind    = `MTOE_CTL_ACK;
-            drop_reason = `MTOE_DROP_SEQ_WINDOW;
-          end else begin
-            drop_reason = `MTOE_DROP_RST_INVALID;
+            ctl_valid        = 1'b1;
+            ctl_kind         = `MTOE_CTL_RST;
+            ctl_seq_from_ack = 1'b1;
           end
-          drop_valid = 1'b1;
+          drop_valid  = 1'b1;
+          drop_reason = `MTOE_DROP_ACK_INVALID;
         end else if (rst_flag) begin
-          // RFC 5961 section 3.2
-          if (seq_eq_rcv) begin
+          if (ack_flag) begin
             conn_reset = 1'b1;
           end else begin
-            want_challenge = 1'b1;
-            drop_valid     = 1'b1;
-            drop_reason    = `MTOE_DROP_RST_CHALLENGE;
+            drop_valid  = 1'b1;
+            drop_reason = `MTOE_DROP_RST_INVALID;
           end
-        end else if (syn && !synack_again) begin
-          // RFC 5961 section 4.2
-          want_challenge = 1'b1;
-          drop_valid     = 1'b1;
-          drop_reason    = `MTOE_DROP_SYN_CHALLENGE;
-        end else if (!ack_flag) begin
+        end else if (!syn) begin
           drop_valid  = 1'b1;
-          drop_reason = `MTOE_DROP_ACK_INVALID;
-        end else if (ack_gt_nxt) begin
+          drop_reason = `MTOE_DROP_STATE;
+        end else begin
+          // TS.Recent is still zero from OPEN
+          rcv_from_syn = 1'b1;
+          n_ts_ok      = ts_agreed;
+          ts_from_seg  = ts_agreed;
+          n_ws_ok      = ws_agreed;
+          n_snd_scale  = !ws_agreed ? 4'd0 : (ws > MAX_WSCALE) ? MAX_WSCALE : ws;
+          n_rcv_scale  = ws_agreed ? rcv_scale : 4'd0;
+          mss_from_seg = 1'b1;
+          n_recovering = 1'b0;
+          n_dup_count  = 2'd0;
+          n_ack_owed   = 1'b0;
+          if (ack_flag) begin
+            // the window of a SYN is never scaled
+            n_state         = `MTOE_ST_ESTABLISHED;
+            una_from_ack    = 1'b1;
+            wnd_from_seg    = 1'b1;
+            max_from_wnd    = 1'b1;
+            wl1_from_seq    = 1'b1;
+            wl2_from_ack    = 1'b1;
+            est_valid       = 1'b1;
+            ctl_valid       = 1'b1;
+            ctl_kind        = `MTOE_CTL_ACK;
+            keepalive_rearm = 1'b1;
+            base_tcmd_valid = 3'b011;
+            base_tcmd_op    = {{TCMD_W{1'b0}}, `MTOE_TCMD_RTT_ACK, `MTOE_TCMD_RTO_STOP};
+            value0_ack      = 1'b1;
+            value1_ack      = 1'b1;
+          end else begin
+            // Simultaneous open. The SYN-ACK waits in the arbiter until the
+            // SYN slot is rebuilt with the options agreed here.
+            n_state         = `MTOE_ST_SYN_RECEIVED;
+            wnd_from_seg    = 1'b1;
+            max_from_wnd    = 1'b1;
+            wl1_from_seq    = 1'b1;
+            synrcv_valid    = 1'b1;
+            ctl_valid       = 1'b1;
+            ctl_kind        = `MTOE_CTL_SYNACK;
+            base_tcmd_valid = 3'b001;
+            base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_RESTART};
+            value0_una      = 1'b1;
+          end
+        end
+      end else if (paws_fail) begin
+        // RFC 7323 section 5.3
+        ctl_valid   = 1'b1;
+        ctl_kind    = `MTOE_CTL_ACK;
+        drop_valid  = 1'b1;
+        drop_reason = `MTOE_DROP_PAWS;
+      end else if (fin_again) begin
+        // RFC 9293 section 3.10.7.4: acknowledge and restart 2 MSL
+        ctl_valid    = 1'b1;
+        ctl_kind     = `MTOE_CTL_ACK;
+        long_restart = 1'b1;
+      end else if (!acceptable && !synack_again) begin
+        if (!rst_flag) begin
           ctl_valid   = 1'b1;
           ctl_kind    = `MTOE_CTL_ACK;
-          drop_valid  = 1'b1;
-          drop_reason = `MTOE_DROP_ACK_INVALID;
-        end else if (ack_lt_floor) begin
-          // RFC 5961 section 5.2, answered within the challenge-ACK budget
+          drop_reason = `MTOE_DROP_SEQ_WINDOW;
+        end else begin
+          drop_reason = `MTOE_DROP_RST_INVALID;
+        end
+        drop_valid = 1'b1;
+      end else if (rst_flag) begin
+        // RFC 5961 section 3.2
+        if (seq_eq_rcv) begin
+          conn_reset = 1'b1;
+        end else begin
           want_challenge = 1'b1;
           drop_valid     = 1'b1;
-          drop_reason    = `MTOE_DROP_ACK_INVALID;
-        end else if ((state == `MTOE_ST_SYN_RECEIVED) && !ack_gt_una) begin
-          ctl_valid        = 1'b1;
-          ctl_kind         = `MTOE_CTL_RST;
-          ctl_seq_from_ack = 1'b1;
-          drop_valid       = 1'b1;
-          drop_reason      = `MTOE_DROP_ACK_INVALID;
-        end else begin
-          // acceptable ACK. Any segment that gets this far shows the peer is
-          // alive, out-of-order data included, so it restarts the keepalive.
-          keepalive_rearm = 1'b1;
-          if (state == `MTOE_ST_SYN_RECEIVED) begin
-            mid_state = `MTOE_ST_ESTABLISHED;
-            est_valid = 1'b1;
-            if (synack_again) begin
-              ctl_valid = 1'b1;
-              ctl_kind  = `MTOE_CTL_ACK;
-            end
+          drop_reason    = `MTOE_DROP_RST_CHALLENGE;
+        end
+      end else if (syn && !synack_again) begin
+        // RFC 5961 section 4.2
+        want_challenge = 1'b1;
+        drop_valid     = 1'b1;
+        drop_reason    = `MTOE_DROP_SYN_CHALLENGE;
+      end else if (!ack_flag) begin
+        drop_valid  = 1'b1;
+        drop_reason = `MTOE_DROP_ACK_INVALID;
+      end else if (ack_gt_nxt) begin
+        ctl_valid   = 1'b1;
+        ctl_kind    = `MTOE_CTL_ACK;
+        drop_valid  = 1'b1;
+        drop_reason = `MTOE_DROP_ACK_INVALID;
+      end else if (ack_lt_floor) begin
+        // RFC 5961 section 5.2, answered within the challenge-ACK budget
+        want_challenge = 1'b1;
+        drop_valid     = 1'b1;
+        drop_reason    = `MTOE_DROP_ACK_INVALID;
+      end else if ((state == `MTOE_ST_SYN_RECEIVED) && !ack_gt_una) begin
+        ctl_valid        = 1'b1;
+        ctl_kind         = `MTOE_CTL_RST;
+        ctl_seq_from_ack = 1'b1;
+        drop_valid       = 1'b1;
+        drop_reason      = `MTOE_DROP_ACK_INVALID;
+      end else begin
+        // acceptable ACK. Any segment that gets this far shows the peer is
+        // alive, out-of-order data included, so it restarts the keepalive.
+        keepalive_rearm = 1'b1;
+        if (state == `MTOE_ST_SYN_RECEIVED) begin
+          mid_state = `MTOE_ST_ESTABLISHED;
+          est_valid = 1'b1;
+          if (synack_again) begin
+            ctl_valid = 1'b1;
+            ctl_kind  = `MTOE_CTL_ACK;
           end
+        end
 
-          // TS.Recent (RFC 7323 section 4.3)
-          ts_from_seg = ts_ok && ts_valid && seq_le_rcv && !ts_older;
+        // TS.Recent (RFC 7323 section 4.3)
+        ts_from_seg = ts_ok && ts_valid && seq_le_rcv && !ts_older;
 
-          // SND.UNA, duplicate ACKs and recovery
-          if (ack_gt_una) begin
-            una_from_ack = 1'b1;
-            n_dup_count = 2'd0;
-            reclaim = 1'b1;
-            base_tcmd_valid[1:0] = 2'b11;
-            base_tcmd_op[0+:TCMD_W] = ack_eq_nxt ? `MTOE_TCMD_RTO_STOP : `MTOE_TCMD_RTO_RESTART;
-            base_tcmd_op[TCMD_W+:TCMD_W] = `MTOE_TCMD_RTT_ACK;
-            value0_ack = 1'b1;
-            value1_ack = 1'b1;
-            if (recovering) begin
-              if (!ack_ge_recover) begin
-                rtx_valid        = 1'b1;
-                rtx_kind         = `MTOE_RTX_FAST;
-                rtx_una_from_ack = 1'b1;
-              end else begin
-                n_recovering = 1'b0;
-              end
-            end
-          end else if (dup_ack) begin
-            if (dup_count != 2'd3) begin
-              n_dup_count = dup_count + 1'b1;
-            end
-            if ((dup_count == 2'd1) && !recovering) begin
-              rtx_valid = 1'b1;
-              rtx_kind  = `MTOE_RTX_PREFETCH;
-            end
-            if ((dup_count == 2'd2) && !recovering) begin
+        // SND.UNA, duplicate ACKs and recovery
+        if (ack_gt_una) begin
+          una_from_ack = 1'b1;
+          n_dup_count = 2'd0;
+          reclaim = 1'b1;
+          base_tcmd_valid[1:0] = 2'b11;
+          base_tcmd_op[0+:TCMD_W] = ack_eq_nxt ? `MTOE_TCMD_RTO_STOP : `MTOE_TCMD_RTO_RESTART;
+          base_tcmd_op[TCMD_W+:TCMD_W] = `MTOE_TCMD_RTT_ACK;
+          value0_ack = 1'b1;
+          value1_ack = 1'b1;
+          if (recovering) begin
+            if (!ack_ge_recover) begin
               rtx_valid        = 1'b1;
               rtx_kind         = `MTOE_RTX_FAST;
-              n_recovering     = 1'b1;
-              recover_from_nxt = 1'b1;
+              rtx_una_from_ack = 1'b1;
+            end else begin
+              n_recovering = 1'b0;
             end
           end
-
-          // send window (RFC 9293 section 3.10.7.4, RFC 7323 section 2.3)
-          if (state == `MTOE_ST_SYN_RECEIVED) begin
-            // the handshake sets the window outright, and a SYN-ACK's is never scaled
-            wnd_from_seg    = syn;
-            wnd_from_scaled = !syn;
-            wl1_from_seq    = 1'b1;
-            wl2_from_ack    = 1'b1;
-            max_from_wnd    = 1'b1;
-          end else if (wnd_update) begin
-            wnd_from_scaled = 1'b1;
-            wl1_from_seq    = 1'b1;
-            wl2_from_ack    = 1'b1;
-            max_from_wnd    = wnd_above_max;
+        end else if (dup_ack) begin
+          if (dup_count != 2'd3) begin
+            n_dup_count = dup_count + 1'b1;
           end
-
-          // our FIN acknowledged
-          fin_acked = ack_gt_una && ack_eq_fin &&
-                      ((mid_state == `MTOE_ST_FIN_WAIT_1) || (mid_state == `MTOE_ST_CLOSING) ||
-                       (mid_state == `MTOE_ST_LAST_ACK));
-          if (fin_acked) begin
-            case (mid_state)
-              `MTOE_ST_FIN_WAIT_1: mid_state = `MTOE_ST_FIN_WAIT_2;
-              `MTOE_ST_CLOSING:    mid_state = `MTOE_ST_TIME_WAIT;
-              default:             mid_state = `MTOE_ST_CLOSED;
-            endcase
+          if ((dup_count == 2'd1) && !recovering) begin
+            rtx_valid = 1'b1;
+            rtx_kind  = `MTOE_RTX_PREFETCH;
           end
-          n_state = mid_state;
-
-          if (mid_state == `MTOE_ST_CLOSED) begin
-            buf_close       = 1'b1;
-            reclaim         = 1'b0;
-            base_tcmd_valid = 3'b001;
-            base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-            value0_ack      = 1'b0;
-            value1_ack      = 1'b0;
-          end else begin
-            // text
-            if (has_data && ((mid_state == `MTOE_ST_ESTABLISHED) ||
-                             (mid_state == `MTOE_ST_FIN_WAIT_1) ||
-                             (mid_state == `MTOE_ST_FIN_WAIT_2))) begin
-              if (deliv && dseq_eq_rcv) begin
-                text_ok        = 1'b1;
-                vd_good        = 1'b1;
-                rcv_from_data  = 1'b1;
-                rwnd_from_data = 1'b1;
-              end else begin
-                text_bad    = 1'b1;
-                ctl_valid   = 1'b1;
-                ctl_kind    = `MTOE_CTL_DUPACK;
-                drop_valid  = 1'b1;
-                drop_reason = `MTOE_DROP_OUT_OF_ORDER;
-              end
-            end
-
-            // FIN at RCV.NXT after the data, and inside the window
-            fin_take = fin && !text_bad &&
-                       (has_data ? (text_ok && fin_at_dend && fin_in_window) : seq_eq_rcv) &&
-                       ((mid_state == `MTOE_ST_ESTABLISHED) || (mid_state == `MTOE_ST_FIN_WAIT_1) ||
-                        (mid_state == `MTOE_ST_FIN_WAIT_2));
-            if (fin_take) begin
-              rcv_from_data_fin  = text_ok;
-              rcv_from_fin       = !text_ok;
-              rwnd_from_data_fin = text_ok;
-              rwnd_from_fin      = !text_ok;
-              n_ack_owed         = 1'b0;
-              ctl_valid          = 1'b1;
-              ctl_kind           = `MTOE_CTL_ACK;
-              case (mid_state)
-                `MTOE_ST_ESTABLISHED: n_state = `MTOE_ST_CLOSE_WAIT;
-                `MTOE_ST_FIN_WAIT_1:  n_state = `MTOE_ST_CLOSING;
-                default:              n_state = `MTOE_ST_TIME_WAIT;
-              endcase
-            end else if (text_ok) begin
-              // Acknowledge every second segment at once, otherwise arm the
-              // delayed ACK. A FIN left outside the window is acknowledged at
-              // once, so the peer sees the new edge before it retransmits.
-              long_restart = (mid_state == `MTOE_ST_FIN_WAIT_2);
-              if (ack_owed || fin) begin
-                n_ack_owed = 1'b0;
-                ctl_valid  = 1'b1;
-                ctl_kind   = `MTOE_CTL_ACK;
-              end else begin
-                n_ack_owed    = 1'b1;
-                base_tcmd_valid[2] = 1'b1;
-                base_tcmd_op[2*TCMD_W+:TCMD_W] = `MTOE_TCMD_DELACK_ARM;
-                value2_deliv = 1'b1;
-              end
-            end
+          if ((dup_count == 2'd2) && !recovering) begin
+            rtx_valid        = 1'b1;
+            rtx_kind         = `MTOE_RTX_FAST;
+            n_recovering     = 1'b1;
+            recover_from_nxt = 1'b1;
           end
         end
 
-        if (conn_reset) begin
-          n_state         = `MTOE_ST_CLOSED;
+        // send window (RFC 9293 section 3.10.7.4, RFC 7323 section 2.3)
+        if (state == `MTOE_ST_SYN_RECEIVED) begin
+          // the handshake sets the window outright, and a SYN-ACK's is never scaled
+          wnd_from_seg    = syn;
+          wnd_from_scaled = !syn;
+          wl1_from_seq    = 1'b1;
+          wl2_from_ack    = 1'b1;
+          max_from_wnd    = 1'b1;
+        end else if (wnd_update) begin
+          wnd_from_scaled = 1'b1;
+          wl1_from_seq    = 1'b1;
+          wl2_from_ack    = 1'b1;
+          max_from_wnd    = wnd_above_max;
+        end
+
+        // our FIN acknowledged
+        fin_acked = ack_gt_una && ack_eq_fin &&
+                    ((mid_state == `MTOE_ST_FIN_WAIT_1) || (mid_state == `MTOE_ST_CLOSING) ||
+                     (mid_state == `MTOE_ST_LAST_ACK));
+        if (fin_acked) begin
+          case (mid_state)
+            `MTOE_ST_FIN_WAIT_1: mid_state = `MTOE_ST_FIN_WAIT_2;
+            `MTOE_ST_CLOSING:    mid_state = `MTOE_ST_TIME_WAIT;
+            default:             mid_state = `MTOE_ST_CLOSED;
+          endcase
+        end
+        n_state = mid_state;
+
+        if (mid_state == `MTOE_ST_CLOSED) begin
           buf_close       = 1'b1;
+          reclaim         = 1'b0;
           base_tcmd_valid = 3'b001;
           base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-          exc_valid       = 1'b1;
-          exc_code        = `MTOE_EXC_PEER_RST;
-          exc_from_seq    = 1'b1;
-        end
+          value0_ack      = 1'b0;
+          value1_ack      = 1'b0;
+        end else begin
+          // text
+          if (has_data && ((mid_state == `MTOE_ST_ESTABLISHED) ||
+                           (mid_state == `MTOE_ST_FIN_WAIT_1) ||
+                           (mid_state == `MTOE_ST_FIN_WAIT_2))) begin
+            if (deliv && dseq_eq_rcv) begin
+              text_ok        = 1'b1;
+              vd_good        = 1'b1;
+              rcv_from_data  = 1'b1;
+              rwnd_from_data = 1'b1;
+            end else begin
+              text_bad    = 1'b1;
+              ctl_valid   = 1'b1;
+              ctl_kind    = `MTOE_CTL_DUPACK;
+              drop_valid  = 1'b1;
+              drop_reason = `MTOE_DROP_OUT_OF_ORDER;
+            end
+          end
 
-        // RFC 5961 section 7 budget; the drop is counted either way
-        if (want_challenge && chack_ok) begin
-          ctl_valid = 1'b1;
-          ctl_kind  = `MTOE_CTL_CHALLENGE;
-          chack_use = 1'b1;
-        end
-      end
-
-      EV_HOST: begin
-        hev_done = 1'b1;
-        case (hev_op)
-          `MTOE_HEV_OPEN: begin
-            if (!st_closed) begin
-              hev_refuse = `MTOE_REFUSE_STATE;
-            end else begin
-              // A CLOSED session's word reads as zero, so only the fields
-              // that start non-zero are written
-              n_state          = `MTOE_ST_SYN_SENT;
-              una_from_isn     = 1'b1;
-              rwnd_from_prm    = 1'b1;
-              cfg_from_prm     = 1'b1;
-              mss_from_default = 1'b1;
-              n_rcv_scale      = prm_wscale;
-              n_req_ts         = prm_req_ts;
-              n_req_ws         = prm_req_ws;
-              ctl_valid        = 1'b1;
-              ctl_kind         = `MTOE_CTL_SYN;
-              base_tcmd_valid  = 3'b011;
-              base_tcmd_op     = {{TCMD_W{1'b0}}, `MTOE_TCMD_RTO_START, `MTOE_TCMD_INIT};
-              value0_isn       = 1'b1;
-              value1_isn       = 1'b1;
-            end
-          end
-          `MTOE_HEV_CLOSE: begin
-            if ((state == `MTOE_ST_ESTABLISHED) || (state == `MTOE_ST_CLOSE_WAIT)) begin
-              n_state = (state == `MTOE_ST_ESTABLISHED) ? `MTOE_ST_FIN_WAIT_1 : `MTOE_ST_LAST_ACK;
-              fin_end_from_nxt = 1'b1;
-              ctl_valid = 1'b1;
-              ctl_kind = `MTOE_CTL_FIN;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_START};
-              value0_una = 1'b1;
-            end else if (st_syn_sent) begin
-              n_state    = `MTOE_ST_CLOSED;
-              buf_close  = 1'b1;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-            end else begin
-              hev_refuse = `MTOE_REFUSE_STATE;
-            end
-          end
-          `MTOE_HEV_ABORT: begin
-            if (st_closed) begin
-              hev_refuse = `MTOE_REFUSE_STATE;
-            end else begin
-              // no RST from SYN-SENT (RFC 9293 section 3.10.5)
-              if (st_synced) begin
-                ctl_valid        = 1'b1;
-                ctl_kind         = `MTOE_CTL_RST;
-                ctl_seq_from_nxt = 1'b1;
-              end
-              n_state    = `MTOE_ST_CLOSED;
-              buf_close  = 1'b1;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-            end
-          end
-          `MTOE_HEV_READBACK: begin
-            hev_refuse = `MTOE_REFUSE_NONE;
-          end
-          `MTOE_HEV_WINDOW: begin
-            if (st_closed) begin
-              hev_refuse = `MTOE_REFUSE_STATE;
-            end else begin
-              // the right edge stays put, and a smaller window takes effect as RCV.NXT moves
-              cfg_from_host  = 1'b1;
-              rwnd_from_host = host_wnd_grows;
-              if (st_synced) begin
-                ctl_valid = 1'b1;
-                ctl_kind  = `MTOE_CTL_ACK;
-              end
-            end
-          end
-          default: begin
-            hev_refuse = `MTOE_REFUSE_OPCODE;
-          end
-        endcase
-      end
-
-      default: begin
-        // timer expiry
-        case (tev_kind)
-          `MTOE_TEV_RTO: begin
-            // The timers count the limit from the last RTO stop or restart
-            // they have seen, so an ACK taken since the previous expiry
-            // makes the limit stale and we treat it as an ordinary expiry.
-            // The first expiry of a run has no previous one, so only the
-            // outstanding check guards it.
-            n_una_moved = 1'b0;
-            if (tev_limit && !st_closed && (tev_first || !una_moved) &&
-                (outstanding || st_syn_sent || (state == `MTOE_ST_SYN_RECEIVED))) begin
-              if (st_synced) begin
-                ctl_valid        = 1'b1;
-                ctl_kind         = `MTOE_CTL_RST;
-                ctl_seq_from_nxt = 1'b1;
-              end
-              n_state         = `MTOE_ST_CLOSED;
-              buf_close       = 1'b1;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-              exc_valid       = 1'b1;
-              exc_code        = `MTOE_EXC_RETRY_LIMIT;
-              exc_from_una    = 1'b1;
-            end else if (st_syn_sent || (state == `MTOE_ST_SYN_RECEIVED)) begin
-              ctl_valid  = 1'b1;
-              ctl_kind   = st_syn_sent ? `MTOE_CTL_SYN : `MTOE_CTL_SYNACK;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_BACKOFF};
-            end else if (st_fin_wait && una_is_fin) begin
-              ctl_valid  = 1'b1;
-              ctl_kind   = `MTOE_CTL_FIN;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_BACKOFF};
-            end else if (st_synced && outstanding) begin
-              rtx_valid        = 1'b1;
-              rtx_kind         = `MTOE_RTX_RTO;
-              n_recovering     = 1'b1;
-              recover_from_nxt = 1'b1;
-              n_dup_count      = 2'd0;
-              base_tcmd_valid  = 3'b001;
-              base_tcmd_op     = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_RTO_BACKOFF};
-              value0_una       = 1'b1;
-            end
-          end
-          `MTOE_TEV_DELACK: begin
-            if (st_synced) begin
+          // FIN at RCV.NXT after the data, and inside the window
+          fin_take = fin && !text_bad &&
+                     (has_data ? (text_ok && fin_at_dend && fin_in_window) : seq_eq_rcv) &&
+                     ((mid_state == `MTOE_ST_ESTABLISHED) || (mid_state == `MTOE_ST_FIN_WAIT_1) ||
+                      (mid_state == `MTOE_ST_FIN_WAIT_2));
+          if (fin_take) begin
+            rcv_from_data_fin  = text_ok;
+            rcv_from_fin       = !text_ok;
+            rwnd_from_data_fin = text_ok;
+            rwnd_from_fin      = !text_ok;
+            n_ack_owed         = 1'b0;
+            ctl_valid          = 1'b1;
+            ctl_kind           = `MTOE_CTL_ACK;
+            case (mid_state)
+              `MTOE_ST_ESTABLISHED: n_state = `MTOE_ST_CLOSE_WAIT;
+              `MTOE_ST_FIN_WAIT_1:  n_state = `MTOE_ST_CLOSING;
+              default:              n_state = `MTOE_ST_TIME_WAIT;
+            endcase
+          end else if (text_ok) begin
+            // Acknowledge every second segment at once, otherwise arm the
+            // delayed ACK. A FIN left outside the window is acknowledged at
+            // once, so the peer sees the new edge before it retransmits.
+            long_restart = (mid_state == `MTOE_ST_FIN_WAIT_2);
+            if (ack_owed || fin) begin
               n_ack_owed = 1'b0;
               ctl_valid  = 1'b1;
               ctl_kind   = `MTOE_CTL_ACK;
+            end else begin
+              n_ack_owed    = 1'b1;
+              base_tcmd_valid[2] = 1'b1;
+              base_tcmd_op[2*TCMD_W+:TCMD_W] = `MTOE_TCMD_DELACK_ARM;
+              value2_deliv = 1'b1;
             end
           end
-          `MTOE_TEV_KEEPALIVE: begin
-            // The limit was counted by the timers, which may not yet have
-            // seen the restart of a segment taken since. Such a segment
-            // leaves peer_heard set, and we send a probe instead of the abort.
-            n_peer_heard = 1'b0;
-            if ((state == `MTOE_ST_ESTABLISHED) || (state == `MTOE_ST_CLOSE_WAIT)) begin
-              if (tev_limit && !peer_heard) begin
-                ctl_valid        = 1'b1;
-                ctl_kind         = `MTOE_CTL_RST;
-                ctl_seq_from_nxt = 1'b1;
-                n_state          = `MTOE_ST_CLOSED;
-                buf_close        = 1'b1;
-                base_tcmd_valid  = 3'b001;
-                base_tcmd_op     = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-                exc_valid        = 1'b1;
-                exc_code         = `MTOE_EXC_RETRY_LIMIT;
-                exc_from_una     = 1'b1;
-              end else begin
-                ctl_valid       = 1'b1;
-                ctl_kind        = `MTOE_CTL_KEEPALIVE;
-                keepalive_rearm = 1'b1;
-                keepalive_again = 1'b1;
-              end
-            end
-          end
-          default: begin
-            // FIN-WAIT-2 runs the same timer, so a peer whose RST was lost cannot hold us there
-            if ((state == `MTOE_ST_TIME_WAIT) || (state == `MTOE_ST_FIN_WAIT_2)) begin
-              n_state    = `MTOE_ST_CLOSED;
-              buf_close  = 1'b1;
-              base_tcmd_valid = 3'b001;
-              base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
-            end
-          end
-        endcase
+        end
       end
 
-    endcase
+      if (conn_reset) begin
+        n_state         = `MTOE_ST_CLOSED;
+        buf_close       = 1'b1;
+        base_tcmd_valid = 3'b001;
+        base_tcmd_op    = {{2 * TCMD_W{1'b0}}, `MTOE_TCMD_CLEAR};
+        exc_valid       = 1'b1;
+        exc_code        = `MTOE_EXC_PEER_RST;
+        exc_from_seq    = 1'b1;
+      end
+
+      // RFC 5961 section 7 budget; the drop is counted either way
+      if (want_challenge && chack_ok) begin
+        ctl_valid = 1'b1;
+        ctl_kind  = `MTOE_CTL_CHALLENGE;
+        chack_use = 1'b1;
+      end
+    end
 
     // SYN-RECEIVED has no control slot yet, so the SYN-ACK is our acknowledgment
     if ((state == `MTOE_ST_SYN_RECEIVED) && (n_state == `MTOE_ST_SYN_RECEIVED) &&
@@ -858,7 +747,6 @@ module mtoe_rx_tcp_decide #(
 
   // Request values
   assign ctl_seq = ctl_seq_from_ack ? ack : {SEQ_W{1'b0}};
-  assign ctl_seq_nxt = ctl_seq_from_nxt;
   assign rtx_una = rtx_una_from_ack ? ack : snd_una;
   assign base_tcmd_value = {
     value2_deliv ? deliv_end : {VALUE_W{1'b0}},

@@ -14,6 +14,7 @@ rtl/mtoe_rx_parse_opt.v
 rtl/mtoe_rx_tcp.v
 rtl/mtoe_rx_tcp_decide.v
 rtl/mtoe_rx_tcp_decode.v
+rtl/mtoe_rx_tcp_host_timer.v
 rtl/mtoe_rx_tcp_queue.v
 rtl/mtoe_rx_tcp_tables.v
 rtl/mtoe_stats.v

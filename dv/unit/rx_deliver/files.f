@@ -6,6 +6,7 @@ dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_64x256.v
 rtl/mtoe_rx_deliver.v
 rtl/mtoe_rx_tcp_queue.v
+rtl/mtoe_rx_tcp_host_timer.v
 rtl/mtoe_rx_tcp_decide.v
 rtl/mtoe_rx_tcp_decode.v
 rtl/mtoe_rx_tcp_tables.v
