@@ -41,7 +41,9 @@ module mtoe_rx_tcp_chk #(
     input logic [  SESSIONS*`MTOE_SEQ_W-1:0] frame_snd_nxt,
     input logic                              ctl_valid,
     input logic [             SESSION_W-1:0] ctl_session,
-    input logic                              ctl_seq_nxt
+    input logic                              ctl_seq_nxt,
+    input logic                              buf_close_valid,
+    input logic [             SESSION_W-1:0] buf_close_session
 );
 
   // At most one event every two cycles, and never a read in a write cycle
@@ -106,6 +108,23 @@ module mtoe_rx_tcp_chk #(
 
   verdicts_bounded :
   assert property (@(posedge clk) disable iff (rst) pending.size() <= 2);
+
+  // Delivery's FIFO depths rest on these two bounds
+  verdict_three_cycles :
+  assert property (@(posedge clk) disable iff (rst) (sev_valid && sev_ready) |-> ##3 vd_valid);
+
+  verdict_only_after_take :
+  assert property (@(posedge clk) disable iff (rst) vd_valid |-> $past(sev_valid && sev_ready, 3));
+
+  logic [2:0] sev_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || sev_ready) sev_wait <= '0;
+    else if (sev_wait != 3'd7) sev_wait <= sev_wait + 1'b1;
+  end
+
+  sev_ready_within_six :
+  assert property (@(posedge clk) disable iff (rst) !sev_ready |-> (sev_wait < 3'd5));
 
   // Request queues never overflow
   tcmd_queue_room :
@@ -176,6 +195,14 @@ module mtoe_rx_tcp_chk #(
       ((tcp_state[ctl_session*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED) &&
        (state_last[ctl_session*`MTOE_STATE_W+:`MTOE_STATE_W] != `MTOE_ST_CLOSED)));
 
+  // One list return per connection, so a commit in the buffer's slot waits
+  // behind at most one close of its own session
+  buf_close_once :
+  assert property (@(posedge clk) disable iff (rst)
+      buf_close_valid |->
+      ((tcp_state[buf_close_session*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED) &&
+       (state_last[buf_close_session*`MTOE_STATE_W+:`MTOE_STATE_W] != `MTOE_ST_CLOSED)));
+
 endmodule
 
 bind mtoe_rx_tcp mtoe_rx_tcp_chk #(
@@ -183,40 +210,42 @@ bind mtoe_rx_tcp mtoe_rx_tcp_chk #(
     .SESSION_W(SESSION_W),
     .WORD_W   (WORD_W)
 ) u_rx_tcp_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .take          (take),
-    .take_seg      (take_seg),
-    .sev_valid     (sev_valid),
-    .sev_ready     (sev_ready),
-    .hev_valid     (hev_valid),
-    .hev_ready     (hev_ready),
-    .tev_valid     (tev_valid),
-    .tev_ready     (tev_ready),
-    .sev_session   (sev_session),
-    .w_valid_reg   (w_valid_reg),
-    .w_session_reg (w_session_reg),
-    .w_word_reg    (w_word_reg),
-    .d_valid_reg   (d_valid_reg),
-    .d_session     (d_session),
-    .d_state_reg   (d_state),
-    .d_word_reg    (d_word),
-    .vd_valid      (vd_valid),
-    .vd_session    (vd_session),
-    .synrcv_valid  (synrcv_valid),
-    .synrcv_session(synrcv_session),
-    .tcmd_push     (w_valid_reg && (w_tcmd_valid != 0)),
-    .tcmd_full     (tcmd_full),
-    .exc_push      (w_valid_reg && (w_exc_valid != 0)),
-    .exc_full      (exc_full),
-    .w_state_reg   (w_state_reg),
-    .w_rcv_wnd     (w_rcv_wnd),
-    .w_rcv_wnd_cfg (w_rcv_wnd_cfg),
-    .tcp_state     (tcp_state),
-    .tcp_rcv_lim   (tcp_rcv_lim),
-    .tcp_snd_una   (tcp_snd_una),
-    .frame_snd_nxt (frame_snd_nxt),
-    .ctl_valid     (ctl_valid),
-    .ctl_session   (ctl_session),
-    .ctl_seq_nxt   (ctl_seq_nxt_reg)
+    .clk              (clk),
+    .rst              (rst),
+    .take             (take),
+    .take_seg         (take_seg),
+    .sev_valid        (sev_valid),
+    .sev_ready        (sev_ready),
+    .hev_valid        (hev_valid),
+    .hev_ready        (hev_ready),
+    .tev_valid        (tev_valid),
+    .tev_ready        (tev_ready),
+    .sev_session      (sev_session),
+    .w_valid_reg      (w_valid_reg),
+    .w_session_reg    (w_session_reg),
+    .w_word_reg       (w_word_reg),
+    .d_valid_reg      (d_valid_reg),
+    .d_session        (d_session),
+    .d_state_reg      (d_state),
+    .d_word_reg       (d_word),
+    .vd_valid         (vd_valid),
+    .vd_session       (vd_session),
+    .synrcv_valid     (synrcv_valid),
+    .synrcv_session   (synrcv_session),
+    .tcmd_push        (w_valid_reg && (w_tcmd_valid != 0)),
+    .tcmd_full        (tcmd_full),
+    .exc_push         (w_valid_reg && (w_exc_valid != 0)),
+    .exc_full         (exc_full),
+    .w_state_reg      (w_state_reg),
+    .w_rcv_wnd        (w_rcv_wnd),
+    .w_rcv_wnd_cfg    (w_rcv_wnd_cfg),
+    .tcp_state        (tcp_state),
+    .tcp_rcv_lim      (tcp_rcv_lim),
+    .tcp_snd_una      (tcp_snd_una),
+    .frame_snd_nxt    (frame_snd_nxt),
+    .ctl_valid        (ctl_valid),
+    .ctl_session      (ctl_session),
+    .ctl_seq_nxt      (ctl_seq_nxt_reg),
+    .buf_close_valid  (buf_close_valid),
+    .buf_close_session(buf_close_session)
 );
