@@ -19,7 +19,10 @@ session engine reads SND.NXT, after ``close_abort_start`` found the first.
 Row DR-45 was found by the slot assertion of the buffer proof. Rows DR-46
 to DR-50 close the weaknesses that the known-issues list carried for the
 owed RST, the fairness hold, the window probe and the RTO limit with
-``RETRY`` of 1.
+``RETRY`` of 1. Rows DR-51 and DR-52 are hazards at unit boundaries that
+the engine never reaches but that no rule excluded, one found by the
+delivery proof and one by a reading of the buffer. Each is now a rule of
+the interface specification with an assertion in the producer's checker.
 Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
@@ -551,3 +554,41 @@ fail, and does.
        session engine to agree on which restart an expiry was counted
        after.
      - ``dv/unit/rx_tcp`` (RTO limit race)
+   * - DR-51
+     - Three back-to-back frames of one session with 16 payload bytes each
+       while the session engine holds its verdicts back. The status entry of
+       each segment waits at the head of delivery's beat FIFO, which fills,
+       and the third status entry is pushed into the full FIFO and lost, so
+       the strategy takes two segments under one status beat. With
+       ``sev_ready`` held low while four events wait, the event FIFO loses
+       the next event the same way.
+     - medium
+     - Stated as a rule of the unit boundary in the interface
+       specification (Receive path): the verdict comes exactly three cycles
+       after the event's handshake, and ``sev_ready`` is never low for more
+       than five cycles in a row. ``mtoe_rx_tcp`` meets it by construction,
+       and delivery's FIFO depths follow from it.
+     - Assertions ``verdict_three_cycles``, ``verdict_only_after_take`` and
+       ``sev_ready_within_six`` in every top-level test and in
+       ``dv/unit/rx_tcp``, with ``beat_fifo_room`` and ``event_fifo_room``
+       on the delivery side. Run in ``rx_b2b``, ``e2e_basic``, ``fuzz``
+       (seed 1), ``dr7_close_commit``, ``session_reuse`` and
+       ``reset_traffic``. These tests and ``dv/unit/rx_tcp`` hold
+       ``sev_ready`` low for one cycle at a time only. The longer wait
+       behind a full request queue is reasoned from the RTL and not reached
+       by any test.
+   * - DR-52
+     - ``buf_close_valid`` repeated for one closed session in every cycle.
+       A commit of that session waiting in the buffer's commit slot gives
+       way to each list return, ``buf_rsv_ready`` stays low, and no order
+       can start.
+     - medium
+     - Stated as a rule of the unit boundary in the interface
+       specification (Session engine requests): a close is sent only as the
+       session's published state turns to CLOSED, once per connection, so
+       two closes of one session are at least four cycles apart and the
+       commit is linked after at most one list return.
+     - Assertion ``buf_close_once`` in every top-level test and in
+       ``dv/unit/rx_tcp``. Closes are sent in ``e2e_basic``,
+       ``dr7_close_commit``, ``session_reuse`` and ``fuzz`` (seed 1).
+       ``dv/unit/rtx_buf`` (``commit_slot_race``) covers the commit slot.

@@ -1050,6 +1050,29 @@ delivered segment with its status beat when the verdict arrives, and a
 verdict that finds no younger segment of the same session past its header
 sets the session's prediction to ``vd_rcv_nxt``.
 
+Delivery's FIFOs are sized for the session engine's timing, so that
+timing is part of this boundary. The verdict of an event comes in exactly
+the third cycle after its ``sev_valid`` and ``sev_ready`` handshake, as
+the event leaves the decide stage, and ``vd_valid`` is high in no other
+cycle. ``sev_ready`` is low in every other cycle, because the engine takes
+one event every two cycles, and while its timer-command or exception
+queue has no room for the events in flight. Each queue sends one item per
+cycle and an event adds at most four, so out of reset ``sev_ready`` is
+never low for more than five cycles in a row.
+
+``mtoe_rx_deliver`` relies on both rules. Its event FIFO (four entries)
+and beat FIFO (eight entries) take a push without looking at their ready,
+and the status entry of a delivered segment waits at the head of the beat
+FIFO for the verdict. Frames that pass are at least eight beats apart, so
+an event waits at most six cycles and the event FIFO never holds more
+than two. A verdict comes at most eleven cycles after the segment's last
+beat (two to the end event, one through the event FIFO, five waiting for
+``sev_ready`` and three to the verdict). The next frame's payload starts
+no earlier than its beat 6, so at one beat per cycle no more than six
+entries queue behind the waiting status entry. A session engine that held
+verdicts back longer or kept ``sev_ready`` low would lose a status entry or
+an event.
+
 Session engine requests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1091,7 +1114,13 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
    * - ``buf_close_*``
      - ``mtoe_rtx_buf``
      - The session went to CLOSED. The whole list returns to the free list
-       and the open bit is cleared.
+       and the open bit is cleared. It is sent only in the cycle the
+       session's published state turns to CLOSED, so once per connection.
+       Leaving CLOSED takes an OPEN event, so two closes of one session are
+       at least four cycles apart. A commit waiting in the buffer's slot
+       gives way to a list return of its own session, with
+       ``buf_rsv_ready`` low, and this rule lets it be linked after at most
+       one such return.
    * - ``tcmd_*``
      - ``mtoe_timers``
      - Timer command (``MTOE_TCMD_*``) with ``tcmd_value``. RTO_STOP

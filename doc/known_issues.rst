@@ -148,15 +148,17 @@ Formal proofs not complete
   segment of the watched session first comes at step 24, so only the
   deeper run checks the assertion that a good segment starts where the
   previous one ended, and only for the second good segment of a session. A
-  third segment, and the beat FIFO overflow at step 31 (see Weaknesses),
-  are beyond both bounds. The byte assertions set the cost. In the deeper
+  third segment is beyond both bounds. The wrapper's session engine may
+  hold verdicts back and keep ``sev_ready`` low for any time, which the
+  interface specification no longer allows, and a probe with that
+  freedom overflows the beat FIFO at step 31. The byte assertions set the cost. In the deeper
   run abc bmc3 passed step 18 after 2 min 12 s, step 21 after 10 min 34 s
   and step 24 after 39 min 25 s, while the status and verdict assertions
   alone reach depth 20 in 5 s. An unbounded proof is out of reach. abc pdr
   did not converge in 15 minutes, and k-induction with helper lemmas that
   tie the SEQ tags of every beat in flight to its segment still needs the
   frame, event and slot bookkeeping as invariants (at induction depth 10
-  the step did not finish in 2 minutes). With the session engine free it
+  the step did not finish in 2 minutes). With the wrapper's session engine it
   would fail anyway, because of that overflow. Marking one watched SEQ in
   the data instead of tagging every byte, btormc, and smtbmc with the
   lemmas were no faster than abc bmc3. The formal environment also leaves
@@ -195,31 +197,10 @@ Features not yet built
 Weaknesses
 ----------
 
-* A commit in the slot of ``mtoe_rtx_buf_list`` waits behind a list
-  return of its own session, and ``buf_rsv_ready`` stays low while it
-  waits. A ``buf_close_valid`` repeated for one closed session in every
-  cycle would therefore keep the commit in the slot and the next order
-  from starting. The session engine sends one close per connection, so
-  this cannot happen in the engine.
-* The beat FIFO of ``mtoe_rx_deliver`` (8 entries) and its event FIFO
-  (4 entries) take a push without looking at their ready, and the status
-  entry of a delivered segment waits at the head of the beat FIFO for its
-  verdict. A formal probe on the ``rx_deliver_order`` wrapper, with the
-  verdicts held back and three back-to-back frames of one session carrying
-  16 bytes each, fills the beat FIFO and pushes the third segment's status
-  entry into it 31 cycles after reset. That entry is lost, so the strategy
-  would take the third segment's bytes and the next one's under a single
-  status beat. The unit's own checker asserts that this push never
-  happens, and in the engine it cannot, because ``mtoe_rx_tcp`` gives the
-  verdict three cycles after taking the event. The specification states
-  no such bound at the unit's boundary, so a slower session engine would
-  break the good stream. With ``sev_ready`` held low while four events
-  wait, the event FIFO would lose the next one in the same way (found by
-  reading the design, not run).
-* The specification gives no verdict latency, and it does not say whether
-  delivery sends a segment that its flags already fail or where the
-  prediction goes after a frame that the parser drops once its header has
-  been seen. Where these choices change what a later segment of the
+* The specification bounds the verdict latency but does not fix it, and
+  it does not say whether delivery sends a segment that its flags already
+  fail or where the prediction goes after a frame that the parser drops
+  once its header has been seen. Where these choices change what a later segment of the
   session does, the fuzz model keeps both outcomes and follows the one
   the strategy stream shows, so they are checked against the invariants
   and the drop counters but not against one fixed rule.

@@ -146,8 +146,8 @@ verdict reaches delivery before B's header, B goes out from 1000 and is
 good. If B's header comes first, B goes out from 1100 (50 bytes) and is
 bad, RCV.NXT stays 1000, and B's verdict resets the prediction to 1000.
 
-The specification gives no verdict latency, so the fuzz test times the
-verdict of a delivered segment by its status beat. The verdict is taken
+The specification bounds the verdict latency but does not fix it, so the
+fuzz test times the verdict of a delivered segment by its status beat. The verdict is taken
 to reach delivery in the cycle of that beat or up to two cycles before
 it. Where that leaves open whether the next header of the session came
 first, and always for a segment that sent no bytes, the model keeps both
@@ -163,7 +163,7 @@ assert the invariants (good bytes are exactly the in-order stream) and
 the state after the traffic settles.
 
 Delivery decides at header time from a predicted RCV.NXT, and the
-specification gives no verdict latency. When a stale segment is followed
+verdict latency is bounded but not fixed. When a stale segment is followed
 back to back by a fresh one from the same SEQ (``dr6_stale_overlap``), the
 fresh one is either delivered whole or rejected whole behind the stale
 prediction. The test accepts either, checks that no partial delivery
