@@ -56,8 +56,10 @@ fault of `dv/mutants/mutants.tsv` (deliberate test bugs, drawn once by
 `dv/mutants/draw.py`) in its own copy of the tree and runs its named test,
 which must fail.
 
-Outside CI: `make model` runs the two Murphi models with rumur, and
-`make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test. The layout
+Outside CI: `make model` runs the two Murphi models with rumur,
+`make -C dv/tb fuzz-long` runs the 200,000-frame fuzz test, and
+`make formal-long` runs the deeper bounded proofs of `dv/formal/long/`,
+which take longer than CI allows. The layout
 targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
 (`syn/config.mk`, `syn/constraint.sdc`):
 
@@ -127,14 +129,20 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
   keepalive limit (`conn_mgr`, `e2e_basic`, `dr13_options`,
   `simultaneous_open`, `time_wait_fin`, `fin_wait_2_data`,
   `keepalive_abort`, `multi_session` over all 32 sessions).
+- Every owed RST leaves with the addresses, ports and sequence number of
+  the connection that owes it, before the session's next SYN, and a
+  host parameter write waits while such a RST's template is still to be
+  built (`abort_open_rst`, `abort_build_rst`, `owed_rst_syn_sent`,
+  `abort_synrcvd_prm_write`).
 - Readiness per session and message type, so a short message such as a
   cancel can start while a longer type is refused by the page cap or the
   peer's window (`tx_spec`, `ready_per_type`).
 - RFC 5961 answers to old ACKs and a FIN that is held to the receive
   window (`old_ack`, `fin_edge`), and host window changes under traffic
   with the right edge never moving left (`window_change`).
-- AXI4-Lite registers, session readback, counters in a regfile with the
-  64-bit latch, parameter writes held while the template queue is full,
+- AXI4-Lite registers, session readback, counters in a regfile that
+  saturate at 32 bits and carry into the high half at 64 bits, with the
+  high-half latch, parameter writes held while the template queue is full,
   and the exception stream with drop counting (`regs`, `host_misc`).
 - Reset in mid-traffic on every interface (`reset_traffic`).
 
@@ -157,7 +165,8 @@ unless the row names another target.
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 7 proofs pass, 5 unbounded and 2 bounded (depth 23 and 18) | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 8 proofs pass, 5 unbounded and 3 bounded (buffer ownership depth 32, buffer chains depth 26, delivery order depth 18) | `make formal` |
+| Deeper bounded proofs | none set | delivery order to depth 25, past a second good segment of one session (40 minutes); buffer ownership with the chain assertions to depth 32 (12 minutes) | `make formal-long` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
 
 Synthesis by unit at full size (`make synth`), before placement, with
