@@ -128,6 +128,7 @@ module mtoe_conn_mgr #(
   reg bld_for_cmd_reg;
   reg bld_for_syn_reg;
   reg [SESSION_W-1:0] bld_session_reg;
+  reg [SESSIONS-1:0] bld_bit_reg;
   reg bld_full_reg;
   reg bld_ts_reg;
   reg bld_ws_reg;
@@ -241,6 +242,15 @@ module mtoe_conn_mgr #(
   wire est_build_grant = bld_free && !cmd_build_grant && !syn_any && est_any;
   wire bld_accept = bld_valid_reg && bld_ready;
 
+  // One-hot sessions
+  wire [SESSIONS-1:0] one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+  wire [SESSIONS-1:0] cmd_bit = one << session_reg;
+  wire [SESSIONS-1:0] est_bit = one << est_session;
+  wire [SESSIONS-1:0] pick_bit = one << est_pick;
+  wire [SESSIONS-1:0] built_bit = one << bld_session_reg;
+  wire [SESSIONS-1:0] synrcv_bit = one << synrcv_session;
+  wire [SESSIONS-1:0] syn_pick_bit = one << syn_pick;
+
   always @(posedge clk) begin
     if (rst) begin
       bld_valid_reg <= 1'b0;
@@ -248,6 +258,7 @@ module mtoe_conn_mgr #(
       bld_for_cmd_reg <= 1'b0;
       bld_for_syn_reg <= 1'b0;
       bld_session_reg <= {SESSION_W{1'b0}};
+      bld_bit_reg <= {SESSIONS{1'b0}};
       bld_full_reg <= 1'b0;
       bld_ts_reg <= 1'b0;
       bld_ws_reg <= 1'b0;
@@ -259,6 +270,7 @@ module mtoe_conn_mgr #(
         bld_for_cmd_reg <= 1'b1;
         bld_for_syn_reg <= 1'b0;
         bld_session_reg <= session_reg;
+        bld_bit_reg <= cmd_bit;
         bld_full_reg <= 1'b0;
         bld_ts_reg <= 1'b1;
         bld_ws_reg <= 1'b1;
@@ -267,6 +279,7 @@ module mtoe_conn_mgr #(
         bld_for_cmd_reg <= 1'b0;
         bld_for_syn_reg <= 1'b1;
         bld_session_reg <= syn_pick;
+        bld_bit_reg <= syn_pick_bit;
         bld_full_reg <= 1'b0;
         bld_ts_reg <= est_ts_reg[syn_pick];
         bld_ws_reg <= est_ws_reg[syn_pick];
@@ -275,6 +288,7 @@ module mtoe_conn_mgr #(
         bld_for_cmd_reg <= 1'b0;
         bld_for_syn_reg <= 1'b0;
         bld_session_reg <= est_pick;
+        bld_bit_reg <= pick_bit;
         bld_full_reg <= 1'b1;
         bld_ts_reg <= est_ts_reg[est_pick];
         bld_ws_reg <= est_ws_reg[est_pick];
@@ -421,13 +435,6 @@ module mtoe_conn_mgr #(
   assign hev_data    = data_reg;
 
   // Per-session flags
-  wire [SESSIONS-1:0] one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
-  wire [SESSIONS-1:0] cmd_bit = one << session_reg;
-  wire [SESSIONS-1:0] est_bit = one << est_session;
-  wire [SESSIONS-1:0] pick_bit = one << est_pick;
-  wire [SESSIONS-1:0] built_bit = one << bld_session_reg;
-  wire [SESSIONS-1:0] synrcv_bit = one << synrcv_session;
-  wire [SESSIONS-1:0] syn_pick_bit = one << syn_pick;
   wire open_build = cmd_build_grant && (op_reg == `MTOE_CMD_OPEN);
   wire close_taken = (state_reg == S_CHECK) && (op_reg == `MTOE_CMD_CLOSE)
       && (check_refuse == `MTOE_REFUSE_NONE);
@@ -497,8 +504,11 @@ module mtoe_conn_mgr #(
   assign conn_closing = closing_reg;
 
   // Owed RSTs still waiting for the build of their slot, which reads the
-  // session's parameters, so the template unit holds parameter writes for them
-  wire [SESSIONS-1:0] build_bit = (bld_valid_reg || bld_busy_reg) ? built_bit : {SESSIONS{1'b0}};
+  // session's parameters, so the template unit holds parameter writes for them.
+  // The running build's session is kept one-hot in its own flops, because
+  // synthesis otherwise shares the decoder with the build grant and puts
+  // frame_busy on the path into prm_ready.
+  wire [SESSIONS-1:0] build_bit = (bld_valid_reg || bld_busy_reg) ? bld_bit_reg : {SESSIONS{1'b0}};
   assign rst_unbuilt = rst_owed & (est_pend_reg | syn_pend_reg | build_bit);
 
   // Refusal exceptions
