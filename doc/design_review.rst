@@ -532,7 +532,8 @@ fail, and does.
      - Stated as the rule in the interface specification (Readiness),
        because each hold costs the strategy a frame slot. Nothing is lost
        or repeated, and every request is served.
-     - ``dv/unit/tx_fair``, ``starve_guard``, ``tx_arb_hold``
+     - ``dv/unit/tx_fair``, ``starve_guard``, ``tx_arb_hold``,
+       ``fair_hold_many`` (fails, see the known issues)
    * - DR-49
      - A window probe built just before the peer's window update is taken
        is still sent, and ``wnd_blocked`` can be wrong for one cycle after
@@ -541,8 +542,8 @@ fail, and does.
      - Stated in the interface specification. The late probe is a valid
        ACK at SND.UNA - 1 that the peer answers, and a one-cycle error of
        ``wnd_blocked`` can at most move a probe.
-     - None for these two cases. ``dv/unit/timers`` covers window probes
-       in general.
+     - ``window_probe_late`` for the late probe. The ``wnd_blocked`` case
+       has no test. ``dv/unit/timers`` covers window probes in general.
    * - DR-50
      - ``RETRY`` of 1. A partial ACK is taken after the timers flagged the
        first RTO expiry as the limit but before the session engine took
@@ -553,7 +554,7 @@ fail, and does.
        the same outcome a few cycles later. A fix needs the timers and the
        session engine to agree on which restart an expiry was counted
        after.
-     - ``dv/unit/rx_tcp`` (RTO limit race)
+     - ``dv/unit/rx_tcp`` (RTO limit race), ``rto_limit_partial_ack``
    * - DR-51
      - Three back-to-back frames of one session with 16 payload bytes each
        while the session engine holds its verdicts back. The status entry of

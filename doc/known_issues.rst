@@ -9,7 +9,25 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench and every top-level test passes.
+Every unit testbench passes, and every top-level test except the one
+below.
+
+* ``fair_hold_many`` fails because the starvation hold comes about seven
+  cycles later than the rule in the interface specification (Readiness).
+  Behind a continuous stream of orders, with the wait counted from the
+  previous hold frame's grant (the cycle after its order's tlast), an
+  order tlast 260 to 263 cycles after that grant is followed directly by
+  the next order, and holds are seen only from 264 cycles on. The rule
+  holds the start after any order tlast at which a request has waited
+  more than 256 cycles, so in seed 1 three of the 66 hold intervals end
+  one order frame (about 30 cycles) late. Everything else the test checks
+  holds: one whole frame per hold, the next start two cycles after the
+  tlast, the fast and RTO retransmissions ahead of the ACKs, no hold
+  within 257 cycles of the previous one (withdrawn grants do not restart
+  the wait), and one ACK per session, the last 9,069 cycles after its
+  request. Either the hold is judged at a point of the order frame before
+  its tlast is accepted, or the wait starts later than the grant. The
+  design or the statement of the rule has to change.
 
 Targets not yet met or not measured
 -----------------------------------

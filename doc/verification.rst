@@ -834,6 +834,45 @@ testbench or test, or a failed build) is an error whatever it expects.
        released, nothing may reach the new 4-tuple before the next OPEN,
        and the next connection must use the new parameters and carry an
        order.
+   * - ``fair_hold_many``
+     - A continuous stream of 439 orders on session 0 while each of the
+       32 sessions owes a duplicate ACK, session 1 a fast retransmission
+       and session 2 an RTO retransmission. Run once with each start taken
+       as soon as ``s_start_ready`` allows and once with each start one
+       cycle later, so that grants in the idle cycle are withdrawn. Every
+       lower-class frame must follow an order directly, whole and uncut,
+       with the next start two cycles after that order's tlast. The fast
+       retransmission must take the first hold after its request and the
+       RTO retransmission the first hold after its expiry, ahead of the
+       ACKs. Counting from the previous hold's grant (the cycle after its
+       order's tlast), no hold may come within 257 cycles and none may be
+       skipped at an order tlast 260 or more cycles on, with three cycles
+       of tolerance either way. Each session sends exactly one ACK, and
+       the last ACK's wait is measured against 34 hold intervals.
+   * - ``rto_limit_partial_ack``
+     - RETRY of 1 with two segments outstanding and the peer dropping
+       data. An ACK of both segments, or of the first alone, enters at one
+       of 80 cycles around the calibration round's RST, each round from
+       reset. A full ACK must either win (no RST, no RETRY_LIMIT, the
+       session ESTABLISHED) or come after the abort (RETRY_LIMIT with the
+       old SND.UNA). A partial ACK must restart the RTO (abort one RTO
+       later with the new SND.UNA), be taken between the flag and the
+       abort (abort now with the new SND.UNA) or come after it, in that
+       order along the sweep, and a partial ACK taken before the abort
+       must find the full ACK of the same cycle winning. Every abort sends
+       one RST at SND.NXT with flags RST only, at most one RST answers the
+       late ACK, ``TX_KIND`` counts the RSTs seen and no RTO
+       retransmission, and the readback matches the model.
+   * - ``window_probe_late``
+     - The peer closes its window, and its window update enters at one of
+       70 cycles around the calibration round's first window probe, each
+       round from reset. Every probe must be a pure ACK at SND.UNA - 1 with
+       ACK = RCV.NXT, the only probe allowed is the calibration round's
+       (never earlier, at most 64 cycles later), no probe may follow it,
+       ``TX_KIND[PROBE]`` must count the probes seen, and an order must be
+       SENT after the update. Along the sweep the outcomes must go from no
+       probe, to the probe after the update entered, to the probe before
+       it, and the first and last must both occur.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,
