@@ -542,8 +542,8 @@ fail, and does.
      - Stated in the interface specification. The late probe is a valid
        ACK at SND.UNA - 1 that the peer answers, and a one-cycle error of
        ``wnd_blocked`` can at most move a probe.
-     - ``window_probe_late`` for the late probe. The ``wnd_blocked`` case
-       has no test. ``dv/unit/timers`` covers window probes in general.
+     - ``window_probe_late`` for both cases, ``dv/unit/timers`` for window
+       probes in general.
    * - DR-50
      - ``RETRY`` of 1. A partial ACK is taken after the timers flagged the
        first RTO expiry as the limit but before the session engine took

@@ -858,8 +858,9 @@ testbench or test, or a failed build) is an error whatever it expects.
        old SND.UNA). A partial ACK must restart the RTO (abort one RTO
        later with the new SND.UNA), be taken between the flag and the
        abort (abort now with the new SND.UNA) or come after it, in that
-       order along the sweep, and a partial ACK taken before the abort
-       must find the full ACK of the same cycle winning. Every abort sends
+       order along the sweep, with each of the three occurring, and a
+       partial ACK taken before the abort must find the full ACK of the
+       same cycle winning. Every abort sends
        one RST at SND.NXT with flags RST only, at most one RST answers the
        late ACK, ``TX_KIND`` counts the RSTs seen and no RTO
        retransmission, and the readback matches the model.
@@ -872,7 +873,12 @@ testbench or test, or a failed build) is an error whatever it expects.
        ``TX_KIND[PROBE]`` must count the probes seen, and an order must be
        SENT after the update. Along the sweep the outcomes must go from no
        probe, to the probe after the update entered, to the probe before
-       it, and the first and last must both occur.
+       it, and the first and last must both occur. Then, with a 100-byte
+       window and type 2 kept longer than it, random ``MSG_LEN01`` and
+       ``MSG_LEN23`` writes every 20 to 320 cycles over eight RTOs must
+       leave no gap between probes longer than two RTOs and a timer scan,
+       and after the window opens the same writes over six RTOs must start
+       no probe.
 
 Checks that run in every test: the transmit underrun check, checksums
 and header fields of every good frame (addresses, VLAN tag, TTL, DSCP, DF,

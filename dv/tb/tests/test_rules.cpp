@@ -456,6 +456,7 @@ static void rto_limit_partial_ack(Bench& bench) {
   printf("partial ACK outcomes along the sweep: %s\n", trace.c_str());
   if (counts[0][kWin] == 0 || counts[0][kAfter] == 0) bench.fail("the full-ACK sweep did not straddle the abort");
   if (counts[1][kRestart] == 0 || counts[1][kAfter] == 0) bench.fail("the partial-ACK sweep did not straddle the expiry");
+  if (counts[1][kTaken] == 0) bench.fail("no partial ACK was taken between the flag and the abort");
   bench.finish();
 }
 
@@ -579,6 +580,69 @@ static void window_probe_late(Bench& bench) {
   printf("updates over %d cycles: %d without a probe, %d with the probe after the update, %d with it before (%s)\n",
          points, counts[kNone], counts[kLate], counts[kEarly], trace.c_str());
   if (!counts[kNone] || !counts[kEarly]) bench.fail("the sweep did not straddle the probe");
+
+  // Message length writes can leave wnd_blocked wrong for a cycle, which may move a probe but
+  // neither stop the probes nor start them. With a 100-byte window type 2 is kept too long for it.
+  bench.context = "length writes";
+  bring_up(bench, {0});
+  bench.peer.send_ack(0);
+  run_order(bench, make_order(bench, 0, 0, 3), 100);
+  Peer::Session& p = bench.peer.session(0);
+  SessionModel& m = bench.model.sessions[0];
+  uint32_t una = m.snd_una;
+  std::vector<uint64_t> probes;
+  bench.peer.on_engine_frame = [&](int s, const Frame& f, uint64_t) {
+    if (s == 0 && pure_ack(f) && f.seq == una - 1) probes.push_back(bench.tx_log_cycle.back());
+  };
+  auto write_lengths = [&](uint16_t l0, uint16_t l1, uint16_t l2, uint16_t l3) {
+    bench.host.write(reg::kMsgLen01, reg::msg_lens(l0, l1));
+    bench.host.write(reg::kMsgLen23, reg::msg_lens(l2, l3));
+    m.cfg.msg_len[0] = l0, m.cfg.msg_len[1] = l1, m.cfg.msg_len[2] = l2, m.cfg.msg_len[3] = l3;
+  };
+  uint32_t saved_window = p.cfg.window;
+  p.cfg.window = 100;
+  bench.peer.send_ack(0);
+  write_lengths(64, 24, 200, 8);
+  bench.run(100);
+  if (bench.model.order_ready(0, 2) || !bench.model.order_ready(0, 0)) bench.fail("model: type 2 not the only one blocked");
+  if (bench.ready(0, 2) || !bench.ready(0, 0)) bench.fail("order_ready: type 2 not the only one blocked");
+  uint64_t from = bench.cycle;
+  while (bench.cycle < from + 8 * rto_cycles) {
+    write_lengths((uint16_t)(8 + bench.rng() % 90), (uint16_t)(8 + bench.rng() % 90), (uint16_t)(150 + bench.rng() % 250),
+                  (uint16_t)(1 + bench.rng() % 7));
+    bench.run(20 + bench.rng() % 300);
+  }
+  uint64_t blocked_end = bench.cycle;
+  int64_t longest_gap = (int64_t)(probes.empty() ? blocked_end - from : probes.front() - from);
+  for (size_t i = 1; i < probes.size(); i++) longest_gap = std::max(longest_gap, (int64_t)(probes[i] - probes[i - 1]));
+  if (!probes.empty()) longest_gap = std::max(longest_gap, (int64_t)(blocked_end - probes.back()));
+  printf("length writes while blocked: %zu probes over %llu cycles, longest gap %lld\n", probes.size(),
+         (unsigned long long)(blocked_end - from), (long long)longest_gap);
+  if (longest_gap > (int64_t)(2 * rto_cycles + 64 + 2 * bench.tick_cycles + 40))
+    bench.fail("%lld cycles without a probe while type 2 stayed blocked by the window", (long long)longest_gap);
+
+  // The window opens: no probe once the update is in, whatever lengths are written
+  p.cfg.window = saved_window;
+  bench.peer.send_ack(0);
+  bench.run_until([&] { return bench.mac_rx.idle(); }, 200, "window update");
+  uint64_t opened = bench.cycle;
+  bench.run(200);
+  size_t before = probes.size();
+  for (const auto& probe : probes)
+    if (probe > opened + probe_slack) bench.fail("probe %llu cycles after the window opened", (unsigned long long)(probe - opened));
+  from = bench.cycle;
+  while (bench.cycle < from + 6 * rto_cycles) {
+    write_lengths((uint16_t)(8 + bench.rng() % 400), (uint16_t)(8 + bench.rng() % 400), (uint16_t)(8 + bench.rng() % 400),
+                  (uint16_t)(8 + bench.rng() % 400));
+    bench.run(20 + bench.rng() % 300);
+  }
+  bench.peer.on_engine_frame = nullptr;
+  if (probes.size() != before) bench.fail("%zu probes while the window was open", probes.size() - before);
+  bench.run(20);
+  const Bench::PendingOrder& o = run_order(bench, make_order(bench, 0, 2, 3), 100);
+  if (o.predicted.result != kSent) bench.fail("order after the length writes ended %s", result_name(o.predicted.result));
+  bench.check_session(0, "after the length writes");
+  bench.context.clear();
   bench.finish();
 }
 
