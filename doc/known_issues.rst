@@ -23,11 +23,12 @@ below.
   one order frame (about 30 cycles) late. Everything else the test checks
   holds: one whole frame per hold, the next start two cycles after the
   tlast, the fast and RTO retransmissions ahead of the ACKs, no hold
-  within 257 cycles of the previous one (withdrawn grants do not restart
-  the wait), and one ACK per session, the last 9,069 cycles after its
-  request. Either the hold is judged at a point of the order frame before
-  its tlast is accepted, or the wait starts later than the grant. The
-  design or the statement of the rule has to change.
+  within 257 cycles of the previous one, holds that keep coming although
+  every tlast leaves an idle cycle for a withdrawn grant, and one ACK per
+  session, the last 9,069 and 9,450 cycles after its request at the two
+  pacing phases. Either the hold is judged at a point of the order frame
+  before its tlast is accepted, or the wait starts later than the grant.
+  The design or the statement of the rule has to change.
 
 Targets not yet met or not measured
 -----------------------------------

@@ -837,11 +837,12 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``fair_hold_many``
      - A continuous stream of 439 orders on session 0 while each of the
        32 sessions owes a duplicate ACK, session 1 a fast retransmission
-       and session 2 an RTO retransmission. Run once with each start taken
-       as soon as ``s_start_ready`` allows and once with each start one
-       cycle later, so that grants in the idle cycle are withdrawn. Every
-       lower-class frame must follow an order directly, whole and uncut,
-       with the next start two cycles after that order's tlast. The fast
+       and session 2 an RTO retransmission, at two MAC pacing phases.
+       Every start comes two cycles after the previous order's tlast, so
+       an ACK granted in the idle cycle between is withdrawn, and these
+       withdrawals must not restart the wait. Every lower-class frame must
+       follow an order directly, whole and uncut, with the next start two
+       cycles after that order's tlast. The fast
        retransmission must take the first hold after its request and the
        RTO retransmission the first hold after its expiry, ahead of the
        ACKs. Counting from the previous hold's grant (the cycle after its

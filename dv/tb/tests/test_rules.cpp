@@ -26,8 +26,9 @@ struct WireFrame {
 // out, the fast retransmission at the first order tlast after its request, the RTO
 // retransmission ahead of the ACKs, and every other hold at the first order tlast after the wait
 // since the previous hold's grant passed the limit. The grant of a hold frame is the cycle after
-// the order's tlast. Round 1 starts each order one cycle late, so ACKs granted in the idle cycle
-// are withdrawn by the start and must not restart the wait.
+// the order's tlast. An ACK granted in that idle cycle without a hold is withdrawn by the next
+// start, and such withdrawals must not restart the wait. The two rounds differ in the MAC pacing
+// phase, which moves every tlast against the limit.
 static void fair_hold_many(Bench& bench) {
   bench.rto_min = bench.rto_max = bench.rto_init = 200;
   bench.expect_warning("Previous segment");
@@ -38,18 +39,17 @@ static void fair_hold_many(Bench& bench) {
   const int64_t tolerance = 3;
   const int64_t request_latency = 24;
 
-  auto round = [&](int start_gap) {
-    bench.context = "start gap " + std::to_string(start_gap);
+  auto round = [&](int phase) {
+    bench.context = "pacing phase " + std::to_string(phase);
+    bench.mac_tx.phase = phase;
     bench.reset(8);
     bench.configure_global(false, 0);
     for (int s = 0; s < kSessions; s++) bench.open_session(s, bench.default_setup(s));
     for (int s = 0; s < kSessions; s++) bench.peer.send_ack(s);
     bench.settle(100);
 
-    // Frame log and the order start gate
+    // Frame log
     std::vector<WireFrame> wire;
-    uint64_t last_order_end = 0;
-    size_t order_frames = 0;
     auto forward = bench.mac_tx.on_frame;
     bench.mac_tx.on_frame = [&, forward](const MacTx::TxFrame& raw) {
       WireFrame w;
@@ -63,17 +63,9 @@ static void fair_hold_many(Bench& bench) {
         w.retransmission = !w.order && !f.payload.empty();
         w.pure = pure_ack(f);
       }
-      if (w.order) {
-        last_order_end = w.last;
-        order_frames++;
-      }
       wire.push_back(w);
       forward(raw);
     };
-    if (start_gap > 0)
-      bench.strategy.start_gate = [&, start_gap] {
-        return order_frames == bench.orders.size() && bench.cycle >= last_order_end + 1 + (uint64_t)start_gap;
-      };
 
     // First data segment of sessions 1 and 2 is lost
     uint32_t lost1 = bench.model.sessions[1].snd_nxt;
@@ -114,7 +106,6 @@ static void fair_hold_many(Bench& bench) {
     bench.settle(300);
     bench.mac_tx.on_frame = forward;
     bench.mac_rx.on_frame = forward_rx;
-    bench.strategy.start_gate = nullptr;
     bench.peer.engine_filter = nullptr;
 
     // Requests and when each is known to be in
@@ -170,7 +161,16 @@ static void fair_hold_many(Bench& bench) {
     uint64_t previous_grant = 0;
     bool have_previous = false;
     int index = 0;
-    printf("start gap %d: %zu orders, %zu holds\n", start_gap, order_ends.size(), holds.size());
+    // Starts two cycles after a tlast leave an idle cycle in which an ACK can be granted and withdrawn
+    int idle_cycle = 0;
+    for (uint64_t t : order_ends)
+      for (uint64_t c : starts)
+        if (c > t) {
+          idle_cycle += c == t + 2;
+          break;
+        }
+    printf("pacing phase %d: %zu orders, %zu holds, %d starts two cycles after a tlast\n", phase, order_ends.size(),
+           holds.size(), idle_cycle);
     for (const Hold& h : holds) {
       const WireFrame& w = wire[h.index];
       uint64_t grant = h.tlast + 1;
@@ -255,8 +255,8 @@ static void fair_hold_many(Bench& bench) {
     // Every request is served within one hold interval per request ahead of it
     int64_t interval = (int64_t)kStarveLimit + 1 + tolerance + frame_cycles(66 + 88) + frame_cycles(66 + 88) + 4;
     int64_t bound = (int64_t)(kSessions + 2) * interval;
-    bench.measure("last_ack_behind_orders_cycles_gap" + std::to_string(start_gap), bound).add(worst_ack_wait);
-    printf("start gap %d: %d ACKs, the last %lld cycles after its segment (%d x %llu = %lld)\n", start_gap, acks,
+    bench.measure("last_ack_behind_orders_cycles", bound).add(worst_ack_wait);
+    printf("pacing phase %d: %d ACKs, the last %lld cycles after its segment (%d x %llu = %lld)\n", phase, acks,
            (long long)worst_ack_wait, kSessions, (unsigned long long)kStarveLimit + 1,
            (long long)kSessions * (long long)(kStarveLimit + 1));
 
@@ -270,7 +270,8 @@ static void fair_hold_many(Bench& bench) {
   };
 
   round(0);
-  round(1);
+  round(13);
+  bench.mac_tx.phase = 0;
 }
 
 // RETRY of 1 with two segments outstanding and the peer silent. An ACK of both or of the first
