@@ -331,7 +331,8 @@ order, and a frame that was cut once is not cut on its next attempt.
 Orders alone could still starve the other classes, so after an order's
 tlast the order start stays not ready while a fast retransmission is
 waiting, or while any other request has waited more than
-``MTOE_STARVE_LIMIT`` (256) cycles. That request then gets one frame that
+``MTOE_STARVE_LIMIT`` (256) cycles since the last control or
+retransmission grant. That request then gets one frame that
 is not cut. Control requests are per-session flags, so many ACK requests
 merge into one frame carrying the RCV.NXT current at send time. Duplicate
 ACKs are the exception: each session counts up to three owed, because the
@@ -374,8 +375,9 @@ session that the last state before CLOSED was SYN-SENT and lets an owed
 RST leave from the SYN slot in CLOSED too. That covers the answer to an
 unacceptable ACK in SYN-SENT (<SEQ=SEG.ACK><CTL=RST>, RFC 9293 section
 3.10.7.3) that is still waiting when CLOSE or the SYN retry limit closes
-the session. Such a RST has no options, as in SYN-SENT. The arbiter never
-drops an owed RST.
+the session. Such a RST has no options, as in SYN-SENT. A close drops no
+owed RST. Two RST requests of one session share its one flag and SEQ
+word, so the later request's SEQ replaces that of a RST not yet granted.
 
 The wait is bounded by the RST's own trip: its build, behind at most one
 pending build per session, then the round-robin of control frames behind

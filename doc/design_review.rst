@@ -22,7 +22,9 @@ owed RST, the fairness hold, the window probe and the RTO limit with
 ``RETRY`` of 1. Rows DR-51 and DR-52 are hazards at unit boundaries that
 the engine never reaches but that no rule excluded, one found by the
 delivery proof and one by a reading of the buffer. Each is now a rule of
-the interface specification with an assertion in the producer's checker.
+the interface specification with an assertion in the producer's checker. Rows DR-53 to DR-58 come from a review of the change to the owed-RST
+rules, worked from the documents alone, and each was then settled against
+the RTL.
 Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
@@ -592,3 +594,70 @@ fail, and does.
        ``dv/unit/rx_tcp``. Closes are sent in ``e2e_basic``,
        ``dr7_close_commit``, ``session_reuse`` and ``fuzz`` (seed 1).
        ``dv/unit/rtx_buf`` (``commit_slot_race``) covers the commit slot.
+   * - DR-53
+     - A parameter write held behind a MAC stall. In SYN-SENT the SYN
+       retransmission is granted and ``tready`` stays low. A crossed SYN
+       moves the session to SYN-RECEIVED, the SYN-ACK rebuild waits for
+       ``frame_busy``, and the host ABORTs and writes ``PEER_IP``.
+       ``rst_unbuilt`` holds ``prm_ready`` low for the whole stall, and
+       every later AXI4-Lite write waits behind it.
+     - medium
+     - None yet, listed in the known issues.
+     - None.
+   * - DR-54
+     - Two RSTs owed by one session. In SYN-RECEIVED with the rebuild
+       waiting, a bad ACK owes <SEQ=SEG.ACK><CTL=RST> and an ABORT then
+       owes <SEQ=ISS+1><CTL=RST>, and the arbiter keeps one flag and one
+       SEQ per session. The specification said that no owed RST is ever
+       dropped.
+     - medium
+     - Stated in the interface specification as the RTL does it: every
+       request writes the session's SEQ word, so the last request before
+       the grant cycle gives the SEQ, and a request after the grant cycle
+       is owed again. A request in the grant cycle itself is lost, so the
+       ABORT's RST can be lost behind an out-of-window one. That case is
+       listed in the known issues.
+     - Assertion ``rst_seq_last`` in ``dv/unit/tx_ctrl`` and every
+       top-level test.
+   * - DR-55
+     - DELETE of a session that still owes a RST, then the same 4-tuple
+       inserted and opened on another session. The new SYN can leave
+       before the old connection's RST, and the peer resets the new
+       connection.
+     - low
+     - None yet, listed in the known issues.
+     - None.
+   * - DR-56
+     - The cycle in which OPEN clears ``tmpl_ready`` was not given. If it
+       fell when OPEN is taken, an ABORTed ESTABLISHED session whose RST
+       waits behind a MAC stall would lose its slot, and OPEN would wait
+       for the RST forever.
+     - low
+     - Stated in the interface specification as the RTL does it:
+       ``tmpl_ready`` falls only in the cycle after OPEN's ``open_*``
+       broadcast, after OPEN's SYN-slot build, which itself waits for the
+       owed RST.
+     - Assertion ``tmpl_ready_falls_at_open`` in ``dv/unit/conn_mgr`` and
+       every top-level test. ``abort_open_rst`` holds the MAC while OPEN
+       waits.
+   * - DR-57
+     - The fairness wait was said to restart at the grant of any frame not
+       withdrawn. If orders restarted it, orders shorter than 256 cycles
+       would never raise the hold. The bound given for 32 owed ACKs left
+       out the order in flight at each hold.
+     - low
+     - Stated in the interface specification as the RTL does it: only
+       control and retransmission grants restart the wait. The bound is
+       about 32 x 560 cycles (54 us) with 1,024-byte orders.
+     - Assertion ``wait_orders_ignored`` in ``dv/unit/tx_ctrl`` and every
+       top-level test. ``dv/unit/tx_fair`` covers the hold.
+   * - DR-58
+     - The Reset section said every register returns to its reset value,
+       but the register map gave none for the session parameter
+       registers.
+     - low
+     - The register map now says that reset sets the parameter shadows to
+       0, keeps the per-session copies in the units and returns the
+       message lengths to unset.
+     - ``dv/unit/regs`` reads every register after reset, the parameter
+       shadows included. No test covers the copies in the units.

@@ -444,16 +444,19 @@ refilled, and after an order's last beat while a fast retransmission is
 waiting or another transmit request has waited more than 256 cycles. The
 last rule keeps a continuous stream of orders from starving
 retransmissions and control segments. The wait is counted from the last
-grant of any frame that was not withdrawn, so when several requests are
-waiting behind a continuous stream of orders they are served one frame per
-hold, in class order, and repeated withdrawals cannot hold a request back
+grant of a control or retransmission frame that was not withdrawn. Orders
+are not counted, so a stream of short orders still raises the hold. When
+several requests are waiting behind a continuous stream of orders they
+are served one frame per hold, in class order, and repeated withdrawals cannot hold a request back
 past the limit. This is the intended rule rather than a wait per request,
 because every hold costs the strategy a frame slot, and one frame per hold
 keeps the order latency bounded while every request is still served. For
 example, with an ACK owed on each of 32 sessions behind a continuous
-stream of orders, the last ACK leaves about 32 x 257 cycles (25 us) after
-its request. The frame that ends a starvation hold, and a fast
-retransmission that ends a hold, is neither cut nor withdrawn. For example,
+stream of 1,024-byte orders, each hold waits 257 cycles from the last
+grant, then for the order in flight to end (about 288 cycles at 10 Gb/s),
+and then a few cycles for the grant. The last ACK leaves about
+32 x 560 cycles, some 54 us, after its request. The frame that ends a
+starvation hold, and a fast retransmission that ends a hold, is neither cut nor withdrawn. For example,
 an ACK that has waited 300 cycles is granted in the cycle after the
 order's tlast is accepted, ``s_start_ready`` rises one cycle later, and an
 order started then waits behind the whole ACK frame.
@@ -759,7 +762,19 @@ Where requests meet
        RST owed in SYN-SENT (the answer <SEQ=SEG.ACK><CTL=RST> to an
        unacceptable ACK) when the session closed from SYN-SENT before it
        was sent. It leaves in CLOSED from the SYN slot of that connection,
-       without options. No owed RST is ever dropped.
+       without options.
+   * - Two RST requests of one session
+     - The arbiter keeps one RST flag and one SEQ word per session, and
+       every request writes its SEQ into that word. A later request
+       therefore replaces the SEQ of a RST not yet granted, and one RST
+       leaves with the SEQ of the last request made before its grant
+       cycle. For example, in SYN-RECEIVED with the rebuild waiting, a
+       bad ACK owes <SEQ=SEG.ACK><CTL=RST> and a later ABORT owes the RST
+       at SND.NXT, and only the RST at SND.NXT leaves. A request made while
+       the granted RST is in flight is owed again and leaves after that
+       frame. A request made in the grant cycle itself writes the word,
+       but the grant clears the flag, so that request is lost and the
+       granted frame carries the older SEQ (see the known issues).
    * - Owed RST and a host write to a session parameter register of its
        session
      - The RST leaves from a template slot, and a build reads the
@@ -892,7 +907,9 @@ Published state
    * - ``tmpl_ready``
      - ``mtoe_conn_mgr``
      - The control slot of the session is built for the
-       current connection. Cleared by OPEN.
+       current connection. Set in the cycle after the control-slot
+       build's ``bld_done`` and cleared only by OPEN, in the cycle after
+       its ``open_*`` broadcast. BUILD leaves it alone.
    * - ``synack_ready``
      - ``mtoe_conn_mgr``
      - The SYN slot holds the options agreed with the peer, so a SYN-ACK
@@ -1009,7 +1026,11 @@ one-cycle ``est_*`` pulse carrying the settled options, and
 ``tmpl_ready``. A SYN received in SYN-SENT gives a one-cycle ``synrcv_*``
 pulse with the agreed options. ``mtoe_conn_mgr`` then rebuilds the SYN
 slot with them and sets the session's ``synack_ready`` bit, which OPEN
-and BUILD clear. A rebuild or control-slot build that the last connection
+and BUILD clear. ``tmpl_ready`` falls only in the cycle after OPEN's
+``open_*`` broadcast, which comes after OPEN's SYN-slot build. A RST that
+owes its slot to the control slot (an ABORT in ESTABLISHED whose frame
+waits behind a MAC stall, say) therefore keeps that slot for as long as
+OPEN's build waits for it. A rebuild or control-slot build that the last connection
 still has pending when OPEN's own build is granted is dropped, so the new
 SYN always carries the options the host configured. BUILD drops a pending
 rebuild the same way. The session engine requests the SYN-ACK itself (``MTOE_CTL_SYNACK``),

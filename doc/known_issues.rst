@@ -204,3 +204,28 @@ Weaknesses
   session does, the fuzz model keeps both outcomes and follows the one
   the strategy stream shows, so they are checked against the invariants
   and the drop counters but not against one fixed rule.
+
+* A held parameter write can wait for a MAC stall, and every later
+  AXI4-Lite write waits behind it. In SYN-SENT with a SYN retransmission
+  granted and ``tready`` held low (PAUSE or a link drop), a crossed SYN
+  takes the session to SYN-RECEIVED and its SYN-ACK rebuild waits for
+  ``frame_busy``. An ABORT then owes a RST whose slot is not built, so a
+  write of ``PEER_IP`` is held by ``rst_unbuilt`` for the whole stall,
+  together with ``COMMAND``, the registers of other sessions and the
+  global registers. A fix would send such a RST without options from the
+  SYN slot that OPEN built, when its slot is not built and no SYN-slot
+  build runs, so that the hold is needed only while a build runs. It
+  changes which slot a RST is sent from in three states and is left for
+  a later change.
+* DELETE of a session that still owes a RST ends before the RST has left.
+  If the same 4-tuple is then inserted and opened on another session, the
+  new SYN can leave before the old connection's RST, and the peer resets
+  the new connection. A fix would end DELETE only after ``rst_owed`` of
+  its session has fallen. The case needs the host to reuse a 4-tuple
+  within a few frame times of its ABORT, and is left for a later change.
+* A RST request made in the cycle in which an earlier RST of the same
+  session is granted is lost. The request writes the session's SEQ word,
+  but the grant clears the RST flag, so the frame leaves with the older
+  SEQ and no second RST follows. When the earlier RST answers an
+  unacceptable ACK and the later one is an ABORT's, the RST at SND.NXT
+  never leaves.

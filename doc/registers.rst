@@ -164,7 +164,12 @@ value is also kept in one shadow per register. A read returns the last
 value written to that register, for whichever session it was written.
 Software therefore writes the parameters of a session and then its
 command. All 32 bits are stored. Bits outside the fields below are
-reserved and must be written as zero.
+reserved and must be written as zero. Reset sets every shadow to 0, so a
+read after reset returns 0. It does not clear the copies that the units
+keep per session, except the message lengths, which return to unset so
+that no order of any session starts before ``MSG_LEN01`` and
+``MSG_LEN23`` are written. Software writes every parameter of a session
+again after a reset, before the session's next OPEN.
 
 .. list-table::
    :header-rows: 1
