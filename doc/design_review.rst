@@ -617,7 +617,7 @@ fail, and does.
        is owed again. A request in the grant cycle itself is lost, so the
        ABORT's RST can be lost behind an out-of-window one. That case is
        listed in the known issues.
-     - Assertion ``rst_seq_last`` in ``dv/unit/tx_ctrl`` and every
+     - Assertion ``a_rst_seq_last`` in ``dv/unit/tx_ctrl`` and every
        top-level test.
    * - DR-55
      - DELETE of a session that still owes a RST, then the same 4-tuple
@@ -637,7 +637,7 @@ fail, and does.
        ``tmpl_ready`` falls only in the cycle after OPEN's ``open_*``
        broadcast, after OPEN's SYN-slot build, which itself waits for the
        owed RST.
-     - Assertion ``tmpl_ready_falls_at_open`` in ``dv/unit/conn_mgr`` and
+     - Assertion ``a_tmpl_ready_falls_at_open`` in ``dv/unit/conn_mgr`` and
        every top-level test. ``abort_open_rst`` holds the MAC while OPEN
        waits.
    * - DR-57
@@ -649,8 +649,8 @@ fail, and does.
      - Stated in the interface specification as the RTL does it: only
        control and retransmission grants restart the wait. The bound is
        about 32 x 560 cycles (54 us) with 1,024-byte orders.
-     - Assertion ``wait_orders_ignored`` in ``dv/unit/tx_ctrl`` and every
-       top-level test. ``dv/unit/tx_fair`` covers the hold.
+     - Assertion ``a_wait_orders_ignored`` in ``dv/unit/tx_fair``, which
+       covers the hold, and every top-level test.
    * - DR-58
      - The Reset section said every register returns to its reset value,
        but the register map gave none for the session parameter

@@ -19,7 +19,9 @@ module mtoe_conn_mgr_chk (
     input logic [31:0] rst_owed,
     input logic bld_for_cmd_reg,
     input logic lk_cmd_valid,
-    input logic lk_cmd_done
+    input logic lk_cmd_done,
+    input logic open_valid,
+    input logic [4:0] open_session
 );
 
   // Outstanding requests, counted from the handshakes
@@ -88,6 +90,21 @@ module mtoe_conn_mgr_chk (
   assert property (@(posedge clk) disable iff (rst)
       $rose(bld_valid) && bld_for_cmd_reg |-> !owed_prev2[bld_session]);
 
+
+  // An owed RST can wait on the control slot while OPEN's build waits for
+  // it, so tmpl_ready falls only after OPEN's open_* broadcast
+  logic       open_prev;
+  logic [4:0] open_session_prev;
+  always_ff @(posedge clk) begin
+    open_prev         <= open_valid;
+    open_session_prev <= open_session;
+  end
+
+  for (genvar s = 0; s < 32; s++) begin : g_tmpl
+    a_tmpl_ready_falls_at_open :
+    assert property (@(posedge clk) disable iff (rst)
+        $fell(tmpl_ready[s]) |-> open_prev && open_session_prev == s);
+  end
 endmodule
 
 bind mtoe_conn_mgr mtoe_conn_mgr_chk u_conn_mgr_chk (.*);

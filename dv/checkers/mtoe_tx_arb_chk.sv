@@ -3,7 +3,8 @@
 
 module mtoe_tx_arb_chk #(
     parameter SESSIONS  = `MTOE_SESSIONS,
-    parameter SESSION_W = 5
+    parameter SESSION_W = 5,
+    parameter WAIT_W    = 10
 ) (
     input logic clk,
     input logic rst,
@@ -12,6 +13,7 @@ module mtoe_tx_arb_chk #(
     input logic ctl_valid,
     input logic [`MTOE_CTL_W-1:0] ctl_kind,
     input logic [SESSION_W-1:0] ctl_session,
+    input logic [`MTOE_SEQ_W-1:0] ctl_seq,
     input logic rtx_valid,
     input logic [`MTOE_RTX_W-1:0] rtx_kind,
 
@@ -26,6 +28,7 @@ module mtoe_tx_arb_chk #(
     input logic                   fs_ready,
     input logic [  SESSION_W-1:0] fs_session,
     input logic [`MTOE_STX_W-1:0] fs_kind,
+    input logic [`MTOE_SEQ_W-1:0] fs_seq,
     input logic [ `MTOE_SLOT_W-1:0] fs_slot,
     input logic                   fs_cuttable,
     input logic                   fs_rr_release,
@@ -36,6 +39,8 @@ module mtoe_tx_arb_chk #(
     input logic                   fs_end_sent,
 
     input logic arb_hold,
+    input logic [WAIT_W-1:0] wait_count,
+    input logic waiting,
     input logic [SESSIONS-1:0] rst_owed,
 
     input logic [              SESSIONS-1:0] tmpl_ready,
@@ -293,11 +298,29 @@ module mtoe_tx_arb_chk #(
 
   a_closed_read_released :
   assert property (read_held && closed[read_session] |-> fs_rr_release);
+
+  // A RST leaves with the SEQ of the last RST request of its session made
+  // before the grant cycle
+  logic [`MTOE_SEQ_W-1:0] last_rst_seq[SESSIONS];
+  always_ff @(posedge clk) begin
+    if (ctl_valid && ctl_kind == `MTOE_CTL_RST) last_rst_seq[ctl_session] <= ctl_seq;
+  end
+
+  a_rst_seq_last :
+  assert property (fs_valid && fs_ready && fs_kind == `MTOE_STX_RST |->
+                   fs_seq == last_rst_seq[fs_session]);
+
+  // Only a control or retransmission grant restarts the fairness wait, so
+  // a stream of orders still raises the hold
+  a_wait_orders_ignored :
+  assert property (wait_count != 0 && waiting && !(fs_valid && fs_ready) &&
+                   !(fs_end_valid && fs_end_cut && !fs_end_sent) |=> wait_count != 0);
 endmodule
 
 bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .SESSIONS (SESSIONS),
-    .SESSION_W(SESSION_W)
+    .SESSION_W(SESSION_W),
+    .WAIT_W   (WAIT_W)
 ) u_mtoe_tx_arb_chk (
     .clk           (clk),
     .rst           (rst),
@@ -305,6 +328,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .ctl_valid     (ctl_valid),
     .ctl_kind      (ctl_kind),
     .ctl_session   (ctl_session),
+    .ctl_seq       (ctl_seq),
     .rtx_valid     (rtx_valid),
     .rtx_kind      (rtx_kind),
     .rr_req_valid  (rr_req_valid),
@@ -317,6 +341,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_ready      (fs_ready),
     .fs_session    (fs_session),
     .fs_kind       (fs_kind),
+    .fs_seq        (fs_seq),
     .fs_slot       (fs_slot),
     .fs_cuttable   (fs_cuttable),
     .fs_rr_release (fs_rr_release),
@@ -326,6 +351,8 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_end_cut    (fs_end_cut),
     .fs_end_sent   (fs_end_sent),
     .arb_hold      (arb_hold),
+    .wait_count    (wait_reg),
+    .waiting       (waiting),
     .rst_owed      (rst_owed),
     .tmpl_ready    (tmpl_ready),
     .synack_ready  (synack_ready),
