@@ -611,14 +611,15 @@ fail, and does.
        SEQ per session. The specification said that no owed RST is ever
        dropped.
      - medium
-     - Stated in the interface specification as the RTL does it: every
-       request writes the session's SEQ word, so the last request before
-       the grant cycle gives the SEQ, and a request after the grant cycle
-       is owed again. A request in the grant cycle itself is lost, so the
-       ABORT's RST can be lost behind an out-of-window one. That case is
-       listed in the known issues.
+     - Stated in the interface specification: every request writes the
+       session's SEQ word, so the last request before the grant cycle
+       gives the SEQ. A request in the grant cycle was lost, because the
+       grant cleared the flag, so the ABORT's RST could be lost behind an
+       out-of-window one. The arbiter now keeps the flag set for a RST
+       requested in the grant cycle, and that RST leaves next.
      - Assertion ``a_rst_seq_last`` in ``dv/unit/tx_ctrl`` and every
-       top-level test.
+       top-level test. ``dv/unit/tx_ctrl`` (two RSTs of one session)
+       fails without the fix.
    * - DR-55
      - DELETE of a session that still owes a RST, then the same 4-tuple
        inserted and opened on another session. The new SYN can leave

@@ -770,11 +770,9 @@ Where requests meet
        leaves with the SEQ of the last request made before its grant
        cycle. For example, in SYN-RECEIVED with the rebuild waiting, a
        bad ACK owes <SEQ=SEG.ACK><CTL=RST> and a later ABORT owes the RST
-       at SND.NXT, and only the RST at SND.NXT leaves. A request made while
-       the granted RST is in flight is owed again and leaves after that
-       frame. A request made in the grant cycle itself writes the word,
-       but the grant clears the flag, so that request is lost and the
-       granted frame carries the older SEQ (see the known issues).
+       at SND.NXT, and only the RST at SND.NXT leaves. A request made in
+       the grant cycle or later, while the granted RST is in flight, is
+       owed again and leaves after that frame with its own SEQ.
    * - Owed RST and a host write to a session parameter register of its
        session
      - The RST leaves from a template slot, and a build reads the

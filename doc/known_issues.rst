@@ -223,9 +223,3 @@ Weaknesses
   the new connection. A fix would end DELETE only after ``rst_owed`` of
   its session has fallen. The case needs the host to reuse a 4-tuple
   within a few frame times of its ABORT, and is left for a later change.
-* A RST request made in the cycle in which an earlier RST of the same
-  session is granted is lost. The request writes the session's SEQ word,
-  but the grant clears the RST flag, so the frame leaves with the older
-  SEQ and no second RST follows. When the earlier RST answers an
-  unacceptable ACK and the later one is an ABORT's, the RST at SND.NXT
-  never leaves.

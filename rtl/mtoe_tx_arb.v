@@ -497,7 +497,8 @@ module mtoe_tx_arb #(
     end else begin
       ack_reg          <= ack_next & ~closed;
       chal_reg         <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE) & ~closed;
-      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST);
+      // A RST requested in the grant cycle of another is owed again
+      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST) | rst_set;
       // A handshake request left over from an earlier state is dropped
       syn_reg          <= flag_next(syn_reg, `MTOE_CTL_SYN) & in_syn_sent;
       synack_reg       <= flag_next(synack_reg, `MTOE_CTL_SYNACK) & in_syn_rcvd;

@@ -1443,6 +1443,54 @@ module tb;
     end
   end
 
+  // Two RST requests of one session before its grant leave as one RST with
+  // the later SEQ. A request in the grant cycle of the first leaves after it.
+  task automatic rst_pair(int s, string what);
+    bytes_t exp;
+    Frame f;
+    logic [31:0] early_seq = 32'h5EC0_0001 + 32'(s);
+    logic [31:0] late_seq = 32'h5EC0_0100 + 32'(s);
+
+    st_state[s] = `MTOE_ST_CLOSED;
+
+    // Replaced before the grant
+    @(negedge clk);
+    ctl_valid   = 1;
+    ctl_session = SESSION_W'(s);
+    ctl_kind    = `MTOE_CTL_W'(`MTOE_CTL_RST);
+    ctl_seq     = early_seq;
+    @(negedge clk);
+    ctl_seq = late_seq;
+    @(negedge clk);
+    ctl_valid = 0;
+    exp = expect_ctl(s, `MTOE_CTL_RST, late_seq);
+    get_frame(f);
+    compare(f, exp, {what, " replaced SEQ"});
+    apply_ctl(s, `MTOE_CTL_RST);
+    tick(100);
+    if (rx_q.size() != 0) error($sformatf("%s: %0d frames after one RST", what, rx_q.size()));
+
+    // Requested in the grant cycle
+    ctl(s, `MTOE_CTL_RST, early_seq);
+    while (!(u_tx_arb.ctl_grant && u_tx_arb.cs == SESSION_W'(s))) @(negedge clk);
+    ctl_valid   = 1;
+    ctl_session = SESSION_W'(s);
+    ctl_kind    = `MTOE_CTL_W'(`MTOE_CTL_RST);
+    ctl_seq     = late_seq;
+    @(negedge clk);
+    ctl_valid = 0;
+    exp = expect_ctl(s, `MTOE_CTL_RST, early_seq);
+    get_frame(f);
+    compare(f, exp, {what, " granted RST"});
+    apply_ctl(s, `MTOE_CTL_RST);
+    exp = expect_ctl(s, `MTOE_CTL_RST, late_seq);
+    get_frame(f);
+    compare(f, exp, {what, " RST requested in the grant cycle"});
+    apply_ctl(s, `MTOE_CTL_RST);
+    tick(100);
+    if (rx_q.size() != 0) error($sformatf("%s: %0d frames after two RSTs", what, rx_q.size()));
+  endtask
+
   task automatic rst_owed_cut(int s, int o, int t, string what);
     bytes_t exp_r;
     bytes_t exp_o;
@@ -1705,6 +1753,7 @@ module tb;
     rst_after_syn_sent(3, 0, 1, "RST owed in SYN-SENT after the close");
     prm_held_for_rst(3, "parameter write behind an owed RST");
     rst_owed_cut(1, 2, 1, "RST owed across a cut");
+    rst_pair(1, "two RSTs of one session");
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin
       mac_mode = mode;
