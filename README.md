@@ -130,7 +130,9 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
   `simultaneous_open`, `time_wait_fin`, `fin_wait_2_data`,
   `keepalive_abort`, `multi_session` over all 32 sessions).
 - Every owed RST leaves with the addresses, ports and sequence number of
-  the connection that owes it, before the session's next SYN, and a
+  the connection that owes it, before the session's next SYN. Two RST
+  requests of a session before its grant leave as one with the later
+  sequence number (`tx_ctrl`), and a
   host parameter write waits while such a RST's template is still to be
   built (`abort_open_rst`, `abort_build_rst`, `owed_rst_syn_sent`,
   `abort_synrcvd_prm_write`).
