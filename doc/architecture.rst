@@ -1024,11 +1024,11 @@ differ a little from a flat synthesis of the same RTL.
      - Area (um2)
      - Worst setup slack at WC (levels)
    * - ``mtoe_conn_mgr``
-     - 3,550
-     - 373
+     - 3,556
+     - 405
      - 0
-     - 430
-     - +620 ps (43)
+     - 442
+     - +710 ps (43)
    * - ``mtoe_exc``
      - 5,151
      - 645
@@ -1040,13 +1040,13 @@ differ a little from a flat synthesis of the same RTL.
      - 1,035
      - 0
      - 866
-     - +1,618 ps (18)
+     - +1,640 ps (18)
    * - ``mtoe_rtx_buf``
-     - 34,596
+     - 35,036
      - 2,405
      - 35
      - 98,500
-     - +808 ps (38)
+     - +918 ps (37)
    * - ``mtoe_rx_deliver``
      - 22,179
      - 3,165
@@ -1066,11 +1066,11 @@ differ a little from a flat synthesis of the same RTL.
      - 1,140
      - +1,272 ps (24)
    * - ``mtoe_rx_tcp``
-     - 39,596
+     - 39,003
      - 7,634
      - 4
-     - 8,899
-     - +1,444 ps (30)
+     - 8,836
+     - +1,444 ps (33)
    * - ``mtoe_stats``
      - 3,536
      - 501
@@ -1078,46 +1078,46 @@ differ a little from a flat synthesis of the same RTL.
      - 768
      - +1,566 ps (20)
    * - ``mtoe_timers``
-     - 20,265
+     - 20,287
      - 2,118
      - 8
-     - 3,150
-     - +1,412 ps (22)
+     - 3,160
+     - +1,509 ps (19)
    * - ``mtoe_tx_arb``
-     - 8,902
-     - 672
+     - 8,950
+     - 704
      - 1
-     - 1,120
-     - +1,012 ps (31)
+     - 1,140
+     - +1,123 ps (30)
    * - ``mtoe_tx_frame``
-     - 31,297
+     - 31,007
      - 2,414
      - 1
      - 3,620
-     - +876 ps (34)
+     - +982 ps (34)
    * - ``mtoe_tx_spec``
-     - 50,611
-     - 4,596
+     - 49,720
+     - 4,600
      - 1
-     - 6,470
-     - +846 ps (37)
+     - 6,354
+     - +902 ps (37)
    * - ``mtoe_tx_tmpl``
-     - 7,147
+     - 7,269
      - 1,213
      - 2
-     - 7,690
-     - +836 ps (34)
+     - 7,700
+     - +893 ps (35)
    * - Total
-     - 266,033
-     - 31,016
+     - 264,897
+     - 31,084
      - 54
-     - 139,902
+     - 139,776
      -
 
 The slack is for the worst path that ends in the unit, and the levels
 count the cells on it. Most transmit units end their worst path at the
 ``s_start_type`` input, whose 600 ps input budget leaves the unit about
-2.4 ns for up to 43 levels. ``mtoe_tx_spec`` (50,611 cells) is over the
+2.4 ns for up to 43 levels. ``mtoe_tx_spec`` (49,720 cells) is over the
 40,000-cell limit, so ``make pnr`` runs it at the reduced size. The
 detailed router on this machine needs about an hour for a unit of 6,000
 cells and was still in its first pass on the full-size ``mtoe_rx_lookup``

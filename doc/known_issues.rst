@@ -45,28 +45,40 @@ Targets not yet met or not measured
   predictions stay in flops, because two writes and a read with a bypass
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
-* Layout (``make pnr``) passes for 12 of the 14 units on the current
-  RTL, 7 at full size and 5 at the reduced size, with every net routed,
-  no DRC and no negative slack at WC and BC (README). Two units miss:
+* No unit over about 10,000 cells has been laid out at full size yet,
+  and several units changed after their last layout. The README table
+  says which run each row comes from.
 
+  - ``mtoe_tx_spec`` at full size (49,720 cells) was taken through
+    placement, clock-tree synthesis and global routing twice. On the RTL
+    before the start cycle was shortened, global routing left +4.2 ps of
+    setup slack at WC after the flow's repair, on the start-cycle path to
+    ``ord_csum_go``. That run was stopped in detailed routing so that the
+    current RTL could be laid out. On the current RTL the repair after
+    global routing ends at +9.6 ps of setup slack at WC, with every hold
+    path repaired, but the detailed router is far from converging. Its
+    first pass ended with 19,041 violations, the second was at 14,681
+    violations after 40 % of the die, and the router held 17.8 GB, so the
+    run was stopped before it could starve the other runs of memory. A
+    lower utilisation than the 40 % of ``syn/config.mk`` is the next step.
+    Its reduced-size row in the README is from the earlier RTL.
   - ``mtoe_rx_tcp`` at the reduced size (22,312 cells) is routed with no
     DRC and meets setup (+275 ps at WC), but its BC hold is 17 ps short
     (TNS -332 ps) on paths from the write-word flops into the timestamp
     RAM's write data. The repair after global routing had closed them at
-    zero, and detailed routing moved them. A second run, whose repairs aim
-    at 30 ps (``syn/config.mk``), had not finished when these figures
-    were written.
+    zero, and detailed routing moved them. A run whose repairs aim at
+    30 ps (``syn/config.mk``) has not been made. The unit has since been
+    split into smaller modules, shown equal to the laid-out RTL with
+    Yosys and ``yosys-abc dprove`` at 2 and at 32 sessions.
   - ``mtoe_rtx_buf`` at the reduced size has not been routed. Its first
     run reached detailed routing, where the router grew to 12.6 GB while
     another unit's router held 11.9 GB, and the kernel stopped it. A
-    second run resumed from global routing alone on the machine had not
-    finished when these figures were written. Its first detailed-routing
-    pass ended with 11,694 violations, far more than any unit that passed,
-    so the unit may need a lower utilisation.
-
-  The full-size ``mtoe_rx_lookup`` run was stopped in its first routing
-  pass after 90 minutes, so no unit over about 10,000 cells has been laid
-  out at full size.
+    second run resumed from global routing alone on the machine was
+    stopped unfinished. Its first detailed-routing pass ended with 11,694
+    violations, far more than any unit that passed, so the unit may need
+    a lower utilisation.
+  - The full-size ``mtoe_rx_lookup`` run was stopped in its first routing
+    pass after 90 minutes.
 * The start cycle still carries paths from ``s_start_session`` and
   ``s_start_type`` through the 128:1 length-table read. The byte mask of
   payload beat 0 and the clipping of a late field taken in the start cycle
@@ -78,8 +90,8 @@ Targets not yet met or not measured
   unit alone (``MTOE_UNIT=tx_spec``, ``MTOE_SIZE`` full or small) timed by
   ``syn/synth_timing.tcl`` with ``MTOE_TOP=mtoe_tx_spec``. The reduced-size
   layout in the README (+89 ps at WC after routing, the least margin of
-  any unit laid out) was run on earlier RTL, and the current RTL has not
-  been laid out at either size.
+  any unit laid out) was run on earlier RTL. The full-size runs are
+  described above.
 
   .. list-table::
      :header-rows: 1
@@ -107,18 +119,10 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
-* The fuzz target of 200,000 frames is checked outside CI by
-  ``make -C dv/tb fuzz-long`` on seeds 1 and 2, which both pass, and seed
-  3 passed one run of the same length. Since mutated frames can sit
-  anywhere in a batch, each of the three seeds has passed one such run,
-  with about 30,000 frames right behind a mutated frame of their session
-  and about 1,550 segments delivered from a stale prediction per run. CI
-  runs seeds 1 and 2 at 15,000 frames. Seed 2 used to stop at frames 191,162 to 191,164, where an exact
-  peer RST entered 6 cycles before session 0's RTO retransmission of a
-  24-byte segment started. The engine had granted that retransmission
-  before the RST took effect and sent it whole, as specified, but the
-  model had already dropped the segment when the RST entered. That was a
-  testbench fault, and ``rst_before_rtx`` now covers the case.
+* The fuzz target of 200,000 frames is checked outside CI, by
+  ``make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"``. Seeds 1, 2 and 3 each
+  pass 200,000 frames on the current RTL. CI runs seeds 1 and 2 at 15,000
+  frames.
 * ``EXC_DROPPED`` sticking at 0xFFFFFFFF is not checked by any test,
   because it needs 2^32 dropped records and ``mtoe_exc`` has no unit
   testbench in which its count could be preset.

@@ -160,9 +160,9 @@ unless the row names another target.
 | Late fields | up to 10 cycles after start, correct checksum, no underrun at 10 Gb/s | correct for fields at t to t+10 in every pacing phase | `late_sweep` |
 | Receive rate | back-to-back minimum frames at 10 Gb/s, zero drops | 1,500 frames on one session, zero drops | `rx_b2b` |
 | Receive latency | at most 4 cycles | 3 cycles | `rx_latency` |
-| Fuzzed input | 200,000 frames, no divergence | seeds 1 and 2 pass 200,000 frames, and seed 3 passed one run | `make -C dv/tb fuzz-long` |
+| Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
-| Clock, before placement | 333 MHz on ASAP7 | +620 ps setup slack at WC, +1,524 ps at BC (266,033 cells, 31,016 flops, 54 macros) | `make synth` |
+| Clock, before placement | 333 MHz on ASAP7 | +710 ps setup slack at WC, +1,451 ps at BC (264,897 cells, 31,084 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 5 of them at the reduced size (table below); `mtoe_rx_tcp` is routed with BC hold 17 ps short, and `mtoe_rtx_buf` is not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
@@ -176,21 +176,21 @@ each unit's worst register or input path at the slow corner:
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
 |---|---|---|---|---|---|
-| `mtoe_conn_mgr` | 3,550 | 373 | 0 | 430 | +620 ps (43) |
+| `mtoe_conn_mgr` | 3,556 | 405 | 0 | 442 | +710 ps (43) |
 | `mtoe_exc` | 5,151 | 645 | 1 | 919 | +1,988 ps (9) |
-| `mtoe_regs` | 6,393 | 1,035 | 0 | 866 | +1,618 ps (18) |
-| `mtoe_rtx_buf` | 34,596 | 2,405 | 35 | 98,500 | +808 ps (38) |
+| `mtoe_regs` | 6,393 | 1,035 | 0 | 866 | +1,640 ps (18) |
+| `mtoe_rtx_buf` | 35,036 | 2,405 | 35 | 98,500 | +918 ps (37) |
 | `mtoe_rx_deliver` | 22,179 | 3,165 | 0 | 2,870 | +1,899 ps (11) |
 | `mtoe_rx_lookup` | 23,822 | 3,236 | 0 | 3,460 | +1,344 ps (22) |
 | `mtoe_rx_parse` | 8,987 | 1,009 | 0 | 1,140 | +1,272 ps (24) |
-| `mtoe_rx_tcp` | 39,596 | 7,634 | 4 | 8,899 | +1,444 ps (30) |
+| `mtoe_rx_tcp` | 39,003 | 7,634 | 4 | 8,836 | +1,444 ps (33) |
 | `mtoe_stats` | 3,536 | 501 | 1 | 768 | +1,566 ps (20) |
-| `mtoe_timers` | 20,265 | 2,118 | 8 | 3,150 | +1,412 ps (22) |
-| `mtoe_tx_arb` | 8,902 | 672 | 1 | 1,120 | +1,012 ps (31) |
-| `mtoe_tx_frame` | 31,297 | 2,414 | 1 | 3,620 | +876 ps (34) |
-| `mtoe_tx_spec` | 50,611 | 4,596 | 1 | 6,470 | +846 ps (37) |
-| `mtoe_tx_tmpl` | 7,147 | 1,213 | 2 | 7,690 | +836 ps (34) |
-| Total | 266,033 | 31,016 | 54 | 139,902 | |
+| `mtoe_timers` | 20,287 | 2,118 | 8 | 3,160 | +1,509 ps (19) |
+| `mtoe_tx_arb` | 8,950 | 704 | 1 | 1,140 | +1,123 ps (30) |
+| `mtoe_tx_frame` | 31,007 | 2,414 | 1 | 3,620 | +982 ps (34) |
+| `mtoe_tx_spec` | 49,720 | 4,600 | 1 | 6,354 | +902 ps (37) |
+| `mtoe_tx_tmpl` | 7,269 | 1,213 | 2 | 7,700 | +893 ps (35) |
+| Total | 264,897 | 31,084 | 54 | 139,776 | |
 
 At the reduced size (8 sessions, 256 pages, `syn/synth.sh small`) the RTL
 before the last protocol fixes gave 144,194 cells, 19,920 flops and 30
