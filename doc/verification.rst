@@ -1160,14 +1160,10 @@ proof with its result, the engine and the depth, and fails on any proof or
 cover task that does not end PASS, a time-out included. The work folders
 are under ``$(BUILD)/formal/prove`` and ``$(BUILD)/formal/cover``, one
 prefix per task kind, because the two tasks of one proof would otherwise
-share a status database that each clears at its start. On this 8-core machine, shared with other jobs,
-``make formal`` took 2 min 23 s to 3 min 6 s for the seven proofs and
-their cover tasks, depending on the other load, of which the buffer proof
-took 2 min 21 s to 3 min 3 s and its cover task 1 min 28 s to 2 min 3 s.
-Before the chain assertions were added, it took 3 min 6 s under the same
-load as the slower figure. The chain assertions are left out of the buffer's cover task
-(define ``PAGES_COVER``), because they only slow the search for the
-cover traces.
+share a status database that each clears at its start. In ``.ci/run`` on this 8-core machine, with
+``PAR=4`` and two layout runs beside it, ``make formal`` took 2 min 40 s
+for the eight proofs and their cover tasks, of which ``rtx_buf_pages``
+took 2 min 40 s and ``rtx_buf_chain`` 2 min 24 s.
 
 ``make formal-long`` runs the proofs in ``dv/formal/long`` in the same way
 and under the same pass rules, two tasks at a time and with a limit of two
@@ -1416,8 +1412,9 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 84 rows of the list (13 unit
-testbenches and 71 top-level runs, every one expected to pass), with the
+Measured by ``make coverage`` over the 100 rows of the list (13 unit
+testbenches and 87 top-level runs, of which ``fair_hold_many`` is
+expected to fail and adds no data), with the
 three whole-file exclusions of ``dv/coverage/exclusions.txt`` and no
 others. Only a passing run adds data.
 
@@ -1431,20 +1428,19 @@ others. Only a passing run adds data.
      - Counted
    * - Line coverage of ``rtl/``
      - 90 %
-     - 99.3 %
-     - 3,721 of 3,747 lines
+     - 99.4 %
+     - 3,769 of 3,792 lines
    * - Branch coverage of ``rtl/``
      - 90 %
-     - 98.5 %
-     - 1,487 of 1,510 branches
+     - 98.6 %
+     - 1,501 of 1,523 branches
    * - Cover points
      - every point
      - 99 of 99
      - none missed
 
-The lowest files are ``mtoe_exc.v``, ``mtoe_rx_lookup.v`` and
-``mtoe_tx_spec.v``, each at 96.2 % of its branches,
-and ``mtoe_tx_frame.v`` has the most lines missed (7 of 237). The last
+The lowest file is ``mtoe_rx_tcp_host_timer.v``, at 92.1 % of its
+branches, and ``mtoe_tx_frame.v`` has the most lines missed (7 of 237). The last
 two cover points to be reached are ``c_phase_t7``, hit by
 ``line_rate_orders`` and ``deadline_edges``, and ``c_deadline_fold_busy``,
 hit by ``deadline_edges``.
@@ -1452,12 +1448,12 @@ hit by ``deadline_edges``.
 Run time
 ~~~~~~~~
 
-``.ci/run`` on a clean clone, on this 8-core machine with one layout run
-(two cores) going beside it, took 14.2 min from the package install to
-the last mutant, with ``PAR=4 JOBS=2``: lint, ``make test`` (51 rows) and
-elab in about 5 min, ``make coverage`` (every row rebuilt with coverage)
-in about 5 min, then ``reset-x``, ``make formal`` and ``make mutants`` (30
-tree copies, four at a time). Nearly all of the time is C++ compilation
+``.ci/run`` on a clean clone, on this 8-core machine with two small
+layout runs and a gate-level build going beside it, took 16.2 min from
+the package install to the last mutant, with ``PAR=4 JOBS=2``: lint,
+``make test`` (100 rows), elab, ``make coverage`` (every row rebuilt with
+coverage), ``reset-x``, ``make formal`` and ``make mutants`` (30 tree
+copies, four at a time). Nearly all of the time is C++ compilation
 of the Verilator models.
 
 Measured targets
@@ -1755,31 +1751,29 @@ Results
      - not measured
    * - Icarus compile and reset from X
      - pass
-     - 40 s and 34 s
+     - 23 s and 26 s
      - 2.7 GB (compile)
    * - Verilator, 14 unit libraries, one at a time
      - built
-     - 15.3 min in all, 3.6 min for ``mtoe_tx_spec``
+     - 8.6 min in all, 2.0 min for ``mtoe_tx_spec``
      - 1.0 GB (``mtoe_tx_spec``)
    * - Verilator, harness on the top wiring and the wrappers
      - built
-     - 72 s
+     - 71 s
      - 0.3 GB
-   * - ``e2e_basic`` seed 1, 8,413 cycles, 14 frames checked by tshark
+   * - ``e2e_basic`` seed 1, 14 frames checked by tshark
      - pass
-     - 17 s
+     - 9 s
      - 0.15 GB
 
 The figures are from ``make gate`` on the ``make synth`` netlist of the
-current RTL (266,033 cells), on the 8-core machine shared with two
-layout runs and a CI run, with JOBS=2. The whole run took about 18 min.
-The peak memory of a step is that of its largest single process. An
-earlier netlist of 261,816 cells, before the last fixes to the
-connection manager, the arbiter, the session engine and the buffer, also
-passed.
+current RTL (264,897 cells), on the 8-core machine shared with two
+layout runs and a CI run, with JOBS=2. The whole run took about 11 min.
+The peak memory of a step is that of its largest single process. Earlier
+netlists of 261,816 and 266,033 cells also passed.
 
 To see that our flop model is what makes ``e2e_basic`` pass, the library
-of ``mtoe_timers`` from that earlier run was rebuilt on the shipped SEQ
+of ``mtoe_timers`` from an earlier run was rebuilt on the shipped SEQ
 file and linked with the other 13 unit libraries. The test then fails
 again, with an unexpected RST at cycle 667.
 

@@ -163,10 +163,10 @@ unless the row names another target.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports | `tx_ctrl`, `loss_recovery` |
 | Clock, before placement | 333 MHz on ASAP7 | +710 ps setup slack at WC, +1,451 ps at BC (264,897 cells, 31,084 flops, 54 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 5 of them at the reduced size (table below); `mtoe_rx_tcp` is routed with BC hold 17 ps short, and `mtoe_rtx_buf` is not routed (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 5 of them at the reduced size and some on earlier RTL (table below); `mtoe_rx_tcp` is routed with BC hold 17 ps short, `mtoe_rtx_buf` is not routed, and `mtoe_tx_spec` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
-| Coverage | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.5 % of branches, 99 of 99 cover points | `make coverage` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.4 % of lines, 98.6 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 8 proofs pass, 5 unbounded and 3 bounded (buffer ownership depth 32, buffer chains depth 26, delivery order depth 18) | `make formal` |
 | Deeper bounded proofs | none set | delivery order to depth 25, past a second good segment of one session (40 minutes); buffer ownership with the chain assertions to depth 32 (12 minutes) | `make formal-long` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
@@ -208,10 +208,10 @@ and BC corners:
 | `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
 | `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
 | `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 |
-| `mtoe_conn_mgr` | full | 3,663 | 0 | +1,085 / +1,472 ps | +18 / +4 ps | 0 | 0 |
+| `mtoe_conn_mgr` | full | 3,649 | 0 | +1,102 / +1,492 ps | +14 / +5 ps | 0 | 0 |
 | `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 |
-| `mtoe_tx_arb` | full | 8,388 | 1 | +410 / +1,224 ps | +60 / +7 ps | 0 | 0 |
-| `mtoe_tx_tmpl` | full | 7,115 | 2 | +807 / +1,659 ps | +98 / +22 ps | 0 | 0 |
+| `mtoe_tx_arb` | full | 9,140 | 1 | +360 / +1,224 ps | +50 / +6 ps | 0 | 0 |
+| `mtoe_tx_tmpl` | full | 7,175 | 2 | +1,182 / +1,531 ps | +98 / +17 ps | 0 | 0 |
 | `mtoe_rx_lookup` | small | 6,239 | 0 | +1,533 / +1,999 ps | +50 / +10 ps | 0 | 0 |
 | `mtoe_timers` | small | 9,813 | 8 | +754 / +1,644 ps | +62 / +15 ps | 0 | 0 |
 | `mtoe_rx_deliver` | small | 14,332 | 0 | +1,228 / +1,535 ps | +87 / +26 ps | 0 | 0 |
@@ -219,13 +219,22 @@ and BC corners:
 | `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 |
 | `mtoe_rx_tcp` | small | 22,312 | 4 | +275 / +1,439 ps | +64 / -17 ps | 0 | 0 |
 
-Cells are counted after synthesis, before the flow's buffering. Every row
-ran on the current RTL, and every unit but `mtoe_rx_tcp` passes. The
-`mtoe_rx_tcp` row is a run without a hold margin, whose BC hold into the
-timestamp RAM's write data came out 17 ps short after detailed routing
-(a run with the 30 ps margin now in `syn/config.mk` has not finished).
-`mtoe_rtx_buf` has not been routed: its detailed router was stopped when
-the machine ran out of memory (`doc/known_issues.rst`).
+Cells are counted after synthesis, before the flow's buffering. The rows
+of `mtoe_rx_parse`, `mtoe_stats`, `mtoe_exc`, `mtoe_regs`,
+`mtoe_rx_lookup`, `mtoe_timers`, `mtoe_rx_deliver`, `mtoe_tx_frame`,
+`mtoe_conn_mgr`, `mtoe_tx_arb` and `mtoe_tx_tmpl` ran on the current RTL
+of their units.
+The `mtoe_rx_tcp` row ran on the RTL before the session engine was
+split into smaller modules, which Yosys and `yosys-abc dprove` show equal
+to it, and its BC hold into the timestamp RAM's write data came out 17 ps
+short after detailed routing (a run with the 30 ps margin now in
+`syn/config.mk` has not been made). The `mtoe_tx_spec` row ran on the RTL
+before the start cycle was shortened. At full size that unit has been
+taken through global routing with +9.6 ps of setup slack at WC and every
+hold path repaired, but its detailed router did not converge within the
+time and memory here (19,041 violations after the first pass).
+`mtoe_rtx_buf` has not been routed, and no other unit over about 10,000
+cells has been laid out at full size (`doc/known_issues.rst`).
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
