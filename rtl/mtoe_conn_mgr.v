@@ -247,7 +247,7 @@ module mtoe_conn_mgr #(
   wire [SESSIONS-1:0] cmd_bit = one << session_reg;
   wire [SESSIONS-1:0] est_bit = one << est_session;
   wire [SESSIONS-1:0] pick_bit = one << est_pick;
-  wire [SESSIONS-1:0] built_bit = one << bld_session_reg;
+  wire [SESSIONS-1:0] built_bit = bld_bit_reg;
   wire [SESSIONS-1:0] synrcv_bit = one << synrcv_session;
   wire [SESSIONS-1:0] syn_pick_bit = one << syn_pick;
 
@@ -506,9 +506,9 @@ module mtoe_conn_mgr #(
   // Owed RSTs still waiting for the build of their slot, which reads the
   // session's parameters, so the template unit holds parameter writes for them.
   // The running build's session is kept one-hot in its own flops, because
-  // synthesis otherwise shares the decoder with the build grant and puts
+  // synthesis otherwise shares a decoder of it with the build grant and puts
   // frame_busy on the path into prm_ready.
-  wire [SESSIONS-1:0] build_bit = (bld_valid_reg || bld_busy_reg) ? bld_bit_reg : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] build_bit = (bld_valid_reg || bld_busy_reg) ? built_bit : {SESSIONS{1'b0}};
   assign rst_unbuilt = rst_owed & (est_pend_reg | syn_pend_reg | build_bit);
 
   // Refusal exceptions
