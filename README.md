@@ -151,7 +151,11 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
 ## Measured results
 
 Targets are the customer's. Every figure was measured by `make test`
-unless the row names another target.
+unless the row names another target. The figures of `make synth`, `make gate`,
+`fuzz-long` and the layout of `mtoe_conn_mgr` come from the RTL just
+before its last change, which takes the running build's one-hot session
+from flops in one more place and is shown equal to it by a Yosys miter
+and `yosys-abc dprove`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
