@@ -205,11 +205,16 @@ and its request is sent again later. An order frame is never cut, and a
 frame that has been cut once is not cut on its next attempt.
 
 When an order starts in cycle t while a lower-class frame is in flight,
-the beat of that frame presented in t+1 was registered before the start
-was seen and goes out unchanged. The frame's next beat is its last, with
-``tlast`` and ``tuser`` set, and the order's beat 0 is presented in the
-cycle after that cut beat is accepted. At 10 Gb/s pacing this puts beat 0
-four or five cycles after the start. A control frame or retransmission
+the frame ends with a cut beat (``tlast`` and ``tuser`` set) placed right
+behind its beat on the wire. If the MAC accepts a beat of the frame in t,
+the beat presented in t+1 is already the cut beat. Otherwise the beat
+presented in t stays until it is accepted, and the cut beat follows it.
+The order's beat 0 is presented in the cycle after the cut beat is
+accepted. For example, with a MAC that takes a beat every cycle, beat 2 of
+a duplicate ACK accepted in t gives the cut beat in t+1 and the order's
+beat 0 in t+2. Beat 0 therefore comes 3 to 5 cycles after the start at
+10 Gb/s pacing, and 2 cycles after it with a MAC that takes every beat.
+A control frame or retransmission
 granted in the cycle before an order start, whose first beat has not yet
 been presented, is withdrawn without a beat on the wire, unless it was
 granted under the start hold described below. A withdrawal does

@@ -202,10 +202,13 @@ Targets not yet met or not measured
        - ``ord_csum_go``, 18 levels
        - overlay entry, +1,344 ps, 25 levels
 * Start to wire is 2 cycles on an idle link only. Behind a frame in flight
-  it is 4 to 5 cycles (``start_behind``), because a beat presented on
-  AXI4-Stream cannot change, so the cut beat takes one MAC beat slot (2 or
-  3 cycles at 10 Gb/s) before the order's beat 0. The frame engine already
-  presents the cut beat in the earliest cycle the stream allows.
+  it is 3 to 5 cycles at 10 Gb/s pacing (``start_behind`` measures 4, 4
+  and 5) and 2 with a MAC that takes every beat. The frame must end with a
+  cut beat, which takes one MAC beat slot (2 or 3 cycles at 10 Gb/s) before
+  the order's beat 0, and a beat presented on AXI4-Stream cannot change,
+  so a beat presented in the start cycle and not yet accepted goes out
+  first. The frame engine places the cut beat right behind the beat on the
+  wire, the earliest the stream allows.
 * The receive latency target (first payload byte at most 4 cycles after
   it enters) is missed behind a held-back event. Data beats wait behind
   the status beat of the segment before them, and while the session

@@ -488,10 +488,10 @@ testbench or test, or a failed build) is an error whatever it expects.
        are still running, and no frame may be cut.
    * - ``start_behind``
      - An order start while a delayed ACK, an RTO retransmission and a
-       fast retransmission are each six beats on the wire. After the beat
-       already on the bus in t+1, the frame in flight must end with its
-       next beat (tlast and tuser), the order's
-       beat 0 must be presented in the cycle after that beat is taken,
+       fast retransmission are each six beats on the wire. The frame in
+       flight must end with a cut beat (tlast and tuser), at most two of
+       its beats may be taken after the start cycle, the order's
+       beat 0 must be presented in the cycle after the cut beat is taken,
        and the cut frame must be sent again later.
    * - ``syn_behind_orders``
      - Orders back to back on sessions 0 to 2 while sessions 0 to 7

@@ -166,7 +166,7 @@ layout table below says otherwise.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Start to wire, idle link | at most 2 cycles | 2 cycles | `e2e_basic`, `late_sweep`, `tx_fair` |
-| Start to wire behind a control frame or retransmission | none set | 4 to 5 cycles (`doc/known_issues.rst`) | `start_behind`, `tx_fair` |
+| Start to wire behind a control frame or retransmission | none set | 4, 4 and 5 cycles at 10 Gb/s pacing, against the specification's 3 to 5 there and 2 with a MAC that takes every beat (`doc/known_issues.rst`) | `start_behind`, `tx_fair` |
 | Late fields | up to 10 cycles after start, correct checksum, no underrun at 10 Gb/s | correct for fields at t to t+10 in every pacing phase | `late_sweep` |
 | Receive rate | back-to-back minimum frames at 10 Gb/s, zero drops | 1,500 frames on one session, zero drops | `rx_b2b` |
 | Receive latency | at most 4 cycles | 3 cycles, and 4 behind a segment's status beat; not measured behind an event the session engine holds back, where the specification's beat timing gives up to 8 (`doc/known_issues.rst`) | `rx_latency`, `rx_rules_timing` |
