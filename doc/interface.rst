@@ -307,8 +307,10 @@ checksum with the incremental update of RFC 1624 section 3. Late fields
 are accepted for beats 0 to 15 until the order is resolved. A late field
 for an already received beat at index 16 or more, or any late field after
 the order is resolved, is ignored and raises a LATE_STROBE exception. The
-overlay holds 11 fields for beats 16 and up, enough for one field per cycle
-from t to t+10, and a field that finds it full is ignored the same way.
+overlay for beats 16 and up has eleven entries, one per beat, enough for
+one field per cycle from t to t+10. Fields for one beat share its entry,
+the newest byte winning, so twelve fields over nine beats all fit. A field
+for another beat that finds every entry taken is ignored the same way.
 Late bytes past the message length are dropped. No field sent by t+10 is
 refused, because beat 16 cannot arrive before t+16.
 
