@@ -265,8 +265,9 @@ across sessions. A control frame that is cut or withdrawn keeps its
 session's turn, so the round robin moves past a session only when one of
 its control frames has been sent whole. Control segments carry the RCV.NXT and window current when
 they are sent, so several ACK requests of a session go out as one frame.
-Duplicate ACKs are counted per session (up to three owed) because the peer
-needs to see three of them.
+Duplicate ACKs are counted per session because the peer needs to see three
+of them. Up to three are owed besides one already granted, so six
+out-of-order segments behind a stalled MAC give four DUPACK frames.
 
 Order channel
 -------------
@@ -1347,7 +1348,8 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
    * - ``ctl_*``
      - ``mtoe_tx_arb``
      - A control segment (``MTOE_CTL_*``). ACK requests of one session merge
-       into one frame. Duplicate ACKs are counted, up to three owed. RST
+       into one frame. Duplicate ACKs are counted, up to three owed
+       besides one granted. RST
        carries its SEQ in ``ctl_seq``, which is valid with ``ctl_valid``
        only. SYN and SYNACK set one flag, and
        the frame takes flags SYN and ACK when the session is SYN-RECEIVED
