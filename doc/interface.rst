@@ -449,7 +449,10 @@ otherwise link four pages and take the session to 67.
 its frame is still being sent, while a committed order's payload is still
 being copied to the buffer, while a discarded payload packet has not
 reached its ``tlast``, while the buffer's page reservation is being
-refilled, and after an order's last beat while a fast retransmission is
+refilled (except for a start whose ``order_ready`` bit is low, which is
+taken and answered REFUSED at once, so in those cycles ``s_start_ready``
+depends on ``s_start_session`` and ``s_start_type`` in the same cycle),
+and after an order's last beat while a fast retransmission is
 waiting or another transmit request has waited more than 256 cycles. The
 last rule keeps a continuous stream of orders from starving
 retransmissions and control segments. The wait is counted from the last
