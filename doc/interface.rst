@@ -350,6 +350,9 @@ exception, so an accepted commit is never undone.
        deadline cycle itself turns this into ABORTED. The order is still
        resolved in the cycle the MAC accepts beat 5, so a late field in
        the deadline cycle raises LATE_STROBE, with or without that abort.
+       A commit sampled in the deadline cycle raises LATE_STROBE with aux
+       0 when it comes alone, and no record when that abort comes with
+       it.
    * - Commit, but SND.NXT + len would pass SND.UNA + SND.WND
      - As abort, WINDOW
    * - Commit, but the session has left ESTABLISHED and CLOSE-WAIT
