@@ -357,6 +357,11 @@ exception, so an accepted commit is never undone.
      - As abort, WINDOW
    * - Commit, but the session has left ESTABLISHED and CLOSE-WAIT
      - As abort, STATE
+   * - A wrong payload packet length (see `Payload`_) found in this cycle
+     - As abort, LENGTH
+
+When several rows apply, LENGTH decides first, then ABORTED, DEADLINE,
+STATE and WINDOW in that order.
 
 A late field sampled by t+10 always finishes its fold in time. With the
 sampling cycle called r, the last payload beat must be taken by r-2 for
