@@ -327,7 +327,8 @@ and decides the checksum beat then.
 
 A commit sampled in the cycle the MAC accepts beat 5, or earlier, counts.
 A late field sampled in the same cycle as the deciding commit is still
-accepted and folded, and if its fold cannot finish by then the order ends
+taken under the rules of `Late fields`_, and if it is folded and its fold
+cannot finish by then the order ends
 DEADLINE. The first of ``order_commit`` and ``order_abort`` to be sampled
 decides the order. When both are sampled in the same cycle, abort wins. Any later
 strobe or late field for the order is ignored and raises a LATE_STROBE
@@ -365,8 +366,14 @@ STATE and WINDOW in that order.
 
 A late field sampled by t+10 always finishes its fold in time. With the
 sampling cycle called r, the last payload beat must be taken by r-2 for
-the order to go out good, and a late field taken in r-1, or in r together
-with the commit, is still being folded and gives DEADLINE.
+the order to go out good. A field is folded when it is for a beat below 16
+that has already arrived and replaces bytes inside the message. Such a
+field taken in r-1, or in r together with the commit, is still being
+folded and gives DEADLINE.
+Taken in r with the commit, a field for an already received beat of index
+16 or more is ignored with a LATE_STROBE record, and a field for a beat
+past the message is dropped without a record. In both cases the order is
+SENT when every other check passes.
 
 The state and window checks use the published values of cycle r. A
 received segment changes them (a RST moves the state, an ACK the send
