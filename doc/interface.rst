@@ -390,9 +390,9 @@ the RST then closes the session and returns its list with the new
 segment.
 
 The result strobe comes one cycle after the event that decides it when
-that is a REFUSED start, an abort before cycle r or a LENGTH error, and in
-r+2 for an order decided in cycle r, because an abort in r+1 can still
-turn DEADLINE into ABORTED. A launch that was delayed for a long message
+that is a REFUSED start, or an abort or a LENGTH error before cycle r, and
+in r+2 for an order decided in cycle r (a LENGTH error found in r
+included), because an abort in r+1 can still turn DEADLINE into ABORTED. A launch that was delayed for a long message
 is cancelled when the order is aborted or ends LENGTH first, so no frame
 is sent. Strobes in the cycle of a refused start are ignored without an
 exception. A poisoned
