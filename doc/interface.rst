@@ -706,9 +706,13 @@ is dropped as NO_SESSION).
 In TIME-WAIT, a segment with FIN and without SYN or RST whose FIN is at
 RCV.NXT - 1 (the peer's FIN again, with or without its data) is
 acknowledged and restarts the 2 MSL timer. It is not counted as a drop.
-PAWS still applies to it first. Any other unacceptable segment in
-TIME-WAIT is answered with an ACK and dropped as SEQ_WINDOW, and leaves
-the timer alone.
+PAWS still applies to it first. Any other acceptable segment without SYN
+or RST has its ACK processed and its text ignored (RFC 9293 section
+3.10.7.4). When the ACK passes its checks, the segment is not answered
+and not counted as a drop. It leaves the 2 MSL timer alone either way.
+Any other
+unacceptable segment without RST in TIME-WAIT is answered with an ACK and
+dropped as SEQ_WINDOW, and leaves the timer alone.
 
 An ACK below SND.UNA - MAX.SND.WND is dropped as ACK_INVALID and
 answered with a challenge ACK (RFC 5961 section 5.2), within the same
