@@ -75,7 +75,9 @@ With the reset values a tick is 1 us and a TSval tick is 1 ms.
      - RW
      - 0
      - [15:0] high 16 bits of the MAC address, so the address is
-       {``MAC_HI``\ [15:0], ``MAC_LO``}.
+       {``MAC_HI``\ [15:0], ``MAC_LO``}. Addresses and ports go on the
+       wire most significant byte first, so ``MAC_HI``\ [15:8] is the
+       first octet.
    * - 0x018
      - ``VLAN``
      - RW
@@ -195,7 +197,8 @@ software writes every parameter of a session before its first OPEN.
      - Low 32 bits of the peer (next hop) MAC address.
    * - 0x108
      - ``PEER_MAC_HI``
-     - [15:0] high 16 bits of the peer MAC address.
+     - [15:0] high 16 bits of the peer MAC address, whose first octet on
+       the wire is [15:8].
    * - 0x10C
      - ``VLAN_TAG``
      - [15:0] TCI sent on transmit, [16] a tag is sent.
