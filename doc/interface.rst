@@ -827,7 +827,7 @@ stream off and the FIFO fills, new records are dropped and counted in
      - Data
    * - STATE_CHANGE
      - 1
-     - old state in [7:4], new state in [3:0]
+     - state before the event in [7:4], state after it in [3:0]
      - 0
    * - PEER_RST
      - 2
@@ -858,6 +858,10 @@ stream off and the FIFO fills, new records are dropped and counted in
      - 8
      - 0
      - payload beats in the packet, raised at its tlast
+
+Each event raises at most one STATE_CHANGE record, from the state before
+it to the state after it. A segment that acknowledges our FIN and carries
+the peer's FIN, for example, gives one record, FIN-WAIT-1 to TIME-WAIT.
 
 Reset
 -----
