@@ -857,11 +857,15 @@ stream off and the FIFO fills, new records are dropped and counted in
    * - ORDER_LENGTH
      - 8
      - 0
-     - payload beats in the packet, raised at its tlast
+     - payload beats in the packet
 
 Each event raises at most one STATE_CHANGE record, from the state before
 it to the state after it. A segment that acknowledges our FIN and carries
 the peer's FIN, for example, gives one record, FIN-WAIT-1 to TIME-WAIT.
+
+ORDER_LENGTH is raised at the tlast of every wrong-length packet of an
+accepted start, whatever the order's result, and never for the packet of
+a REFUSED start.
 
 Reset
 -----
