@@ -852,8 +852,8 @@ stream off and the FIFO fills, new records are dropped and counted in
      - the command's data word (the staged ISN or receive window, else 0)
    * - TEMPLATE
      - 7
-     - slot
-     - 0
+     - reserved, never raised
+     -
    * - ORDER_LENGTH
      - 8
      - 0
