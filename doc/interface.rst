@@ -504,7 +504,9 @@ at most 4 cycles after the MAC beat holding it is accepted.
 
 The receive checks drop a frame with exactly one reason, the first that
 applies in the order of the drop reason codes (MAC_ERROR first, NO_SESSION
-last, then the session engine's reasons). TRUNCATED covers a frame shorter
+last). The session engine's reasons come after them, in the order of its
+checks rather than of their codes (see the reason table in the register
+map). TRUNCATED covers a frame shorter
 than its IPv4 total length, and a frame whose IPv4 header has IHL 5 and
 protocol 6 but that ends before the TCP header given by its data offset.
 Broadcast frames are dropped as DST_MAC. The option list is walked by its

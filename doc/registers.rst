@@ -505,6 +505,13 @@ next read.
      -
      -
 
+Among the session engine's reasons, a RST outside the window counts as
+RST_INVALID and a SYN outside it as SEQ_WINDOW. ACK_INVALID covers a
+segment with ACK clear, an ACK beyond SND.NXT or below SND.UNA -
+MAX.SND.WND, an unacceptable ACK in SYN-SENT and an ACK at or below ISS in
+SYN-RECEIVED. In SYN-SENT a RST without ACK is RST_INVALID, and a segment
+with neither SYN nor RST is STATE.
+
 The frame kinds are ORDER 0, RTX_FAST 1, RTX_RTO 2, ACK 3, DUPACK 4,
 CHALLENGE 5, RST 6, SYN 7, FIN 8, PROBE 9, CUT 10 and POISON 11. The order
 results are SENT 0, ABORTED 1, DEADLINE 2, WINDOW 3, STATE 4, REFUSED 5 and
