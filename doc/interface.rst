@@ -789,7 +789,8 @@ the refusal code, and a refused command raises a CMD_REFUSED exception.
    * - CLOSE
      - Stops new orders, waits until no order of the session is in flight,
        then sends FIN (ESTABLISHED and CLOSE-WAIT) or closes (SYN-SENT).
-     - The session is CLOSED or already closing (STATE).
+     - The session is CLOSED, in SYN-RECEIVED (it stays there) or already
+       closing (STATE).
    * - ABORT
      - Sends RST in a synchronised state, moves to CLOSED and returns the
        session's pages. No RST is sent from SYN-SENT.
