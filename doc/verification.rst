@@ -668,8 +668,9 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``deadline_edges``
      - Orders built on the cycle r in which the MAC accepts beat 5, for all
        32 pacing phases and with the MAC ready in every cycle. The last
-       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field in
-       r-1 or with the commit in r gives DEADLINE, a commit in r counts and
+       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field on
+       beat 1 in r-1 or with the commit in r gives DEADLINE, a commit in r
+       counts and
        one in r+1 does not, and a field after the deciding commit is
        ignored. Each case must also be the one the model predicts.
    * - ``rx_window_edges``
