@@ -247,9 +247,9 @@ Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The fold latency of a late field is given only at its ends: a field
-  sampled by t+10 always finishes, and one taken in the cycle before the
-  MAC accepts beat 5, or with a commit in that cycle, ends the order
-  DEADLINE. A late field taken between those, on a beat already received,
+  sampled by t+10 always finishes, and a folded one (beat below 16) taken
+  in the cycle before the MAC accepts beat 5, or with a commit in that
+  cycle, ends the order DEADLINE. A folded field taken between those,
   with the commit after it, could end SENT or DEADLINE. The testbench
   reports such stimulus as an error, and no test produces it.
 * A refused order is resolved at its start, so every commit, abort or late
