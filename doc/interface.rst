@@ -327,8 +327,8 @@ and decides the checksum beat then.
 
 A commit sampled in the cycle the MAC accepts beat 5, or earlier, counts.
 A late field sampled in the same cycle as the deciding commit is still
-taken under the rules of `Late fields`_, and if it is folded and its fold
-cannot finish by then the order ends
+taken under the rules of `Late fields`_. If it is folded and its fold
+cannot finish by then, the order ends
 DEADLINE. The first of ``order_commit`` and ``order_abort`` to be sampled
 decides the order. When both are sampled in the same cycle, abort wins. Any later
 strobe or late field for the order is ignored and raises a LATE_STROBE
@@ -369,11 +369,10 @@ sampling cycle called r, the last payload beat must be taken by r-2 for
 the order to go out good. A field is folded when it is for a beat below 16
 that has already arrived and replaces bytes inside the message. Such a
 field taken in r-1, or in r together with the commit, is still being
-folded and gives DEADLINE.
-Taken in r with the commit, a field for an already received beat of index
-16 or more is ignored with a LATE_STROBE record, and a field for a beat
-past the message is dropped without a record. In both cases the order is
-SENT when every other check passes.
+folded and gives DEADLINE. Taken in r with the commit, a field for an
+already received beat of index 16 or more is ignored with a LATE_STROBE
+record, and a field for a beat past the message is dropped without a
+record. In both cases the order is SENT when every other check passes.
 
 The state and window checks use the published values of cycle r. A
 received segment changes them (a RST moves the state, an ACK the send
@@ -392,9 +391,9 @@ segment.
 The result strobe comes one cycle after the event that decides it when
 that is a REFUSED start, or an abort or a LENGTH error before cycle r, and
 in r+2 for an order decided in cycle r (a LENGTH error found in r
-included), because an abort in r+1 can still turn DEADLINE into ABORTED. A launch that was delayed for a long message
-is cancelled when the order is aborted or ends LENGTH first, so no frame
-is sent. Strobes in the cycle of a refused start are ignored without an
+included), because an abort in r+1 can still turn DEADLINE into ABORTED.
+A launch that was delayed for a long message is cancelled when the order
+is aborted or ends LENGTH first, so no frame is sent. Strobes in the cycle of a refused start are ignored without an
 exception. A poisoned
 frame changes nothing: SND.NXT, the IP ID, the page lists and the timers
 stay as they were. A commit that is applied advances SND.NXT by the
@@ -712,9 +711,8 @@ PAWS still applies to it first. Any other acceptable segment without SYN
 or RST has its ACK processed and its text ignored (RFC 9293 section
 3.10.7.4). When the ACK passes its checks, the segment is not answered
 and not counted as a drop. It leaves the 2 MSL timer alone either way.
-Any other
-unacceptable segment without RST in TIME-WAIT is answered with an ACK and
-dropped as SEQ_WINDOW, and leaves the timer alone.
+Any other unacceptable segment without RST in TIME-WAIT is answered with
+an ACK and dropped as SEQ_WINDOW, and leaves the timer alone.
 
 An ACK below SND.UNA - MAX.SND.WND is dropped as ACK_INVALID and
 answered with a challenge ACK (RFC 5961 section 5.2), within the same
