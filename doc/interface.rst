@@ -913,7 +913,9 @@ Where requests meet
        session's list was returned links its pages straight to the free
        list, so none leak.
    * - Abort on the deadline cycle
-     - ABORTED (the frame is poisoned either way).
+     - ABORTED when no commit was sampled by the cycle the MAC accepts
+       beat 5. After such a commit the abort raises LATE_STROBE and the
+       order stays SENT.
    * - Commit followed by abort, or both in one cycle
      - The first decides. In one cycle abort wins.
    * - ABORT, or an RTO or keepalive expiry at the retry limit, and a
