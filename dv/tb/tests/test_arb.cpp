@@ -123,11 +123,11 @@ static void start_behind(Bench& bench) {
            "order beat 0 presented %lld cycles after the cut beat was taken\n",
            what, (long long)wire, cut.accept_cycles.size(), after_start, (long long)follow);
     if (follow != 1) bench.fail("%s: order beat 0 presented %lld cycles after the cut beat", what, (long long)follow);
-    // The beat on the bus in t+1 was registered before the start was seen; the transmit path
-    // answers from t+2, where the idle-link beat 0 would be, so only the cut beat may follow it
+    // The cut beat comes right behind the beat on the bus, so after the start cycle at most that
+    // beat, if it was not yet taken, and the cut beat go out
     if (after_start > 2)
-      bench.fail("%s: %d beats of the cut frame taken after the start cycle, expected the beat on the bus in t+1 "
-                 "and the cut beat", what, after_start);
+      bench.fail("%s: %d beats of the cut frame taken after the start cycle, expected at most the beat on the "
+                 "bus and the cut beat", what, after_start);
   };
 
   // Control frame: the delayed ACK of peer data on session 1
