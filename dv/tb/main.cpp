@@ -105,7 +105,12 @@ int main(int argc, char** argv) {
          (unsigned long long)bench.cycle, (unsigned long long)bench.tx_frames_good,
          (unsigned long long)bench.rx_frames_offered, bench.errors);
   if (!aborted.empty()) printf("aborted: %s\n", aborted.c_str());
-  bool pass = bench.errors == 0 && aborted.empty();
+
+  // A checker failure stops the run, unless +verilator+error+limit lets it go on, and fails it
+  // either way
+  int assertion_failures = Verilated::threadContextp()->errorCount();
+  if (assertion_failures) printf("assertions: %d failures\n", assertion_failures);
+  bool pass = bench.errors == 0 && aborted.empty() && assertion_failures == 0;
 
 #if VM_COVERAGE
   std::string coverage_path = options.out_dir + "/" + options.test + "_" + std::to_string(options.seed) + ".dat";
