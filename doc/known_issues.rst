@@ -4,7 +4,9 @@ Known issues
 Each entry is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness that a test or a reading of the design found,
 with its reason. A failing test stays in ``dv/tests/tests.txt`` with the
-expected status ``fail``, so CI reports it without failing.
+expected status ``fail`` and the errors it is expected to report, so CI
+reports it without failing as long as it reports those errors and no
+other.
 
 Failing tests
 -------------

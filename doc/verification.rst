@@ -339,10 +339,34 @@ builds and runs ``dv/unit/NAME``, for example::
     rx_b2b             1  pass  --frames 1500
 
 A known failure stays in the list as ``fail``, and the same test has a
-line in the known issues. The runner fails on a test that fails against
-``pass`` and also on one that passes against ``fail``, so the list must be
-changed once the fault is fixed. A row that cannot run (no such
-testbench or test, or a failed build) is an error whatever it expects.
+line in the known issues. A ``fail`` row also gives, in double quotes, the
+errors that its run is expected to report, and an indented line of quoted
+texts carries on the row above::
+
+    fast_two_sessions  1  fail  "session 0 fast retransmission 22 cycles after its third duplicate ACK, bound 16"
+                                "target fast_retransmit_cycles missed"
+
+Each quoted text is looked for in the error lines of the run's log (the
+testbench's ``ERROR`` lines, checker ``%Error`` lines, an abort or
+timeout, and the capture check). The run counts as an expected failure
+only if every text is found and every error line holds one of them, so
+a check of that test that was passing cannot regress unseen. A missed
+target shows as the error ``target NAME missed``. The testbench prints
+at most 40 errors, and the line that says so is an error no row lists. A
+``fail`` row runs with ``+verilator+error+limit+1000``, so a checker
+failure does not stop the run and the later checks still report. Every
+listed test reports its checks to the end after its listed error.
+
+The runner fails on a test that fails against ``pass``, on one that
+passes against ``fail``, and on a ``fail`` row with an unlisted error or
+without a listed one, so the list must be changed once the fault is
+fixed. A row that cannot run (no such testbench or test, or a failed
+build) is an error whatever it expects.
+
+A checker failure prints ``%Error`` with the checker's file, line and
+assertion name, and stops the simulation, so the run exits nonzero
+without a ``PASS`` line. Under a higher error limit the run goes on, and
+the testbench still fails it on the simulator's error count.
 
 .. list-table::
    :header-rows: 1

@@ -21,11 +21,13 @@ COVER_FLAGS = "--coverage-line --coverage-user"
 # without optimisation.
 COVER_OPT = "-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0"
 UNIT_PREFIX = "unit:"
+FAIL_ERROR_LIMIT = 1000
 
 
 class Row:
-    def __init__(self, name, seed, expect, extra, where):
+    def __init__(self, name, seed, expect, extra, where, messages=()):
         self.name, self.seed, self.expect, self.extra, self.where = name, seed, expect, extra, where
+        self.messages = list(messages)
 
     @property
     def unit(self):
@@ -40,14 +42,38 @@ def read_list(path):
     rows = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            line = line.split("#", 1)[0].strip()
-            if not line:
-                continue
-            fields = line.split()
             where = f"{path}:{number}"
-            if len(fields) < 3 or not fields[1].isdigit() or fields[2] not in ("pass", "fail"):
-                raise SystemExit(f"{where}: expected NAME SEED pass|fail [ARGS], got '{line}'")
-            rows.append(Row(fields[0], int(fields[1]), fields[2], fields[3:], where))
+            tokens = []
+            for quoted, bare in re.findall(r'"([^"]*)"|(\S+)', line):
+                if bare.startswith("#"):
+                    break
+                tokens.append((quoted, bare))
+            if not tokens:
+                continue
+
+            # An indented line of quoted texts carries on the messages of the row above
+            if line[0].isspace() and not tokens[0][1]:
+                if not rows or rows[-1].expect != "fail" or rows[-1].extra or any(bare for quoted, bare in tokens):
+                    raise SystemExit(f"{where}: a continued line holds only the quoted messages of a fail row "
+                                     "without arguments")
+                rows[-1].messages += [quoted for quoted, bare in tokens]
+                continue
+            fields = [bare for quoted, bare in tokens[:3]]
+            if len(tokens) < 3 or not all(fields) or not fields[1].isdigit() or fields[2] not in ("pass", "fail"):
+                raise SystemExit(f"{where}: expected NAME SEED pass|fail [\"MESSAGE\" ...] [ARGS], got '{line.strip()}'")
+
+            # Quoted messages follow the status of a fail row, then the arguments
+            rest = tokens[3:]
+            messages = []
+            while rest and not rest[0][1]:
+                messages.append(rest.pop(0)[0])
+            if any(not bare for quoted, bare in rest) or any(not m.strip() for m in messages):
+                raise SystemExit(f"{where}: a message must be quoted, non-empty and come before the arguments")
+            if fields[2] == "fail" and not messages:
+                raise SystemExit(f"{where}: a fail row names the error it is expected to report, in double quotes")
+            if fields[2] == "pass" and messages:
+                raise SystemExit(f"{where}: only a fail row takes messages")
+            rows.append(Row(fields[0], int(fields[1]), fields[2], [bare for quoted, bare in rest], where, messages))
     return rows
 
 
@@ -77,11 +103,35 @@ def run_command(command, log_path, timeout, env=None, cwd=None):
     return code, output
 
 
+ERROR_PREFIXES = ("ERROR", "%Error", "pcap check: frame", "aborted", "wall-clock", "pcap check: tshark",
+                  "pcap check: no", "FAIL", "coverage:")
+# Checker messages carry the simulation time in front
+TIME_TAG = re.compile(r"^\[\d+\] ")
+VERDICT = re.compile(r"^FAIL \S+ seed \d+$")
+
+
+def error_lines(output):
+    lines = [TIME_TAG.sub("", line) for line in output.splitlines()]
+    return [line for line in lines if line.startswith(ERROR_PREFIXES) and not VERDICT.match(line)]
+
+
 def first_error(output, code):
-    prefixes = ("ERROR", "%Error", "pcap check: frame", "aborted", "wall-clock", "pcap check: tshark",
-                "pcap check: no", "FAIL", "coverage:")
-    errors = [line for line in output.splitlines() if line.startswith(prefixes)]
+    errors = error_lines(output)
     return errors[0] if errors else f"exit code {code}"
+
+
+def judge_failure(row, errors):
+    """A failed run of a fail row: every listed message seen and nothing else. Returns the reason
+    it is not an expected failure, or an empty string."""
+    if not errors:
+        return "failed with no error message"
+    missing = [m for m in row.messages if not any(m in line for line in errors)]
+    if missing:
+        return f"expected error not seen: {missing[0]}"
+    for line in errors:
+        if not any(m in line for m in row.messages):
+            return f"error besides the listed ones: {line}"
+    return ""
 
 
 def build_top(args):
@@ -122,7 +172,7 @@ def collect_coverage(args, row, source, output):
 def run_unit(args, row):
     name = row.name[len(UNIT_PREFIX):]
     if not os.path.isdir(os.path.join(REPO, "dv", "unit", name)):
-        return None, f"no testbench dv/unit/{name}"
+        return None, f"no testbench dv/unit/{name}", []
 
     # The build has no time limit, only the simulation
     command = ["make", "--no-print-directory", "-C", REPO, f"unit-build-{name}", f"BUILD={args.build}",
@@ -132,7 +182,7 @@ def run_unit(args, row):
     log_path = os.path.join(args.build, f"unit-{name}_{row.seed}.out")
     code, output = run_command(command, log_path, 0)
     if code != 0:
-        return None, f"build failed, see {log_path}"
+        return None, f"build failed, see {log_path}", []
 
     folder = os.path.join(args.build, "unit", name)
     source = os.path.join(folder, "coverage.dat")
@@ -143,20 +193,23 @@ def run_unit(args, row):
     passed = code == 0 and re.search(r"^PASS", output, re.M) is not None
     if passed:
         passed, output = collect_coverage(args, row, source, output)
-    return passed, "" if passed else first_error(output, code)
+    return passed, "" if passed else first_error(output, code), error_lines(output)
 
 
 def run_top(args, row, tb):
     out = args.out
     os.makedirs(out, exist_ok=True)
     command = [tb, "--test", row.name, "--seed", str(row.seed), "--out", out] + row.extra
+    # A listed failure runs on past checker failures, so that every other error is still reported
+    if row.expect == "fail":
+        command.append(f"+verilator+error+limit+{FAIL_ERROR_LIMIT}")
     if args.frames:
         command += ["--frames", str(args.frames)]
     env = dict(os.environ, MTOE_FUZZ_SCRIPT=FUZZ, MTOE_PYTHON=args.python)
     log_path = os.path.join(out, f"{row.name}_{row.seed}.log")
     code, output = run_command(command, log_path, args.timeout, env=env)
     if output.startswith("usage: mtoe_tb"):
-        return None, f"mtoe_tb has no test {row.name}", []
+        return None, f"mtoe_tb has no test {row.name}", [], []
     passed = code == 0 and re.search(rf"^PASS {re.escape(row.name)} ", output, re.M) is not None
 
     # Capture check, with the warnings the test itself declared
@@ -168,6 +221,8 @@ def run_top(args, row, tb):
         tail = check.stdout + check.stderr
         if check.returncode != 0:
             passed = False
+            if not error_lines(tail):
+                tail += f"pcap check: no verdict, exit code {check.returncode}\n"
     else:
         tail = "pcap check: no capture written\n"
         passed = False
@@ -177,7 +232,10 @@ def run_top(args, row, tb):
         handle.write(tail)
     output += tail
     measures = re.findall(r"^MEASURE .*$", output, re.M)
-    return passed, "" if passed else first_error(output, code), measures
+    errors = error_lines(output)
+    if not passed and not errors:
+        errors = [f"exit code {code}"]
+    return passed, "" if passed else first_error(output, code), measures, errors
 
 
 def main():
@@ -230,15 +288,15 @@ def main():
     def job(row):
         start = time.time()
         if row.unit:
-            passed, reason = run_unit(args, row)
+            passed, reason, errors = run_unit(args, row)
             measures = []
         else:
             tb, reason = top_tb()
             if tb is None:
-                passed, measures = None, []
+                passed, measures, errors = None, [], []
             else:
-                passed, reason, measures = run_top(args, row, tb)
-        return passed, reason, measures, time.time() - start
+                passed, reason, measures, errors = run_top(args, row, tb)
+        return passed, reason, measures, errors, time.time() - start
 
     # Units first, because each builds its own testbench
     order = sorted(range(len(rows)), key=lambda i: not rows[i].unit)
@@ -247,16 +305,20 @@ def main():
         futures = {pool.submit(job, rows[i]): rows[i] for i in order}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            passed, reason, measures, elapsed = future.result()
+            passed, reason, measures, errors, elapsed = future.result()
+            note = reason
             # A test that cannot run is an error whatever the list expects
             if passed is None:
                 status = "ERROR"
             elif row.expect == "pass":
                 status = "PASS" if passed else "FAIL"
+            elif passed:
+                status = "XPASS"
             else:
-                status = "XPASS" if passed else "XFAIL"
+                unexpected_error = judge_failure(row, errors)
+                status = "FAIL" if unexpected_error else "XFAIL"
+                note = f"listed as fail at {row.where}, {unexpected_error}" if unexpected_error else reason
             counts[status] += 1
-            note = reason
             if status == "XPASS":
                 note = f"listed as fail at {row.where} but passed"
             print(f"{status:6} {row.name:24} seed {row.seed:<6} {elapsed:7.1f} s  {note}", flush=True)
