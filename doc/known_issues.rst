@@ -11,9 +11,10 @@ other.
 Failing tests
 -------------
 
-Every unit testbench passes. Three rows of ``dv/tests/tests.txt`` are
-expected to fail: two on the fast-retransmission wait, and one because
-its stimulus does not reach the case it measures:
+Every unit testbench passes. Five rows of ``dv/tests/tests.txt`` are
+expected to fail: two on the fast-retransmission wait, one because its
+stimulus does not reach the case it measures, and two on faults at the
+register path:
 
 * ``fast_two_sessions`` and ``owed_rst_write_paced`` with seed 1. When a
   second session's second duplicate ACK comes between a session's second
@@ -42,6 +43,24 @@ its stimulus does not reach the case it measures:
   and the test fails on that check. Its latency over those segments was 3
   cycles. The latency of a segment behind a held-back one is therefore not
   measured (below).
+
+* ``probe_param_strobes`` with seed 1. A write to a session parameter
+  register with only some byte strobes set must be answered SLVERR and
+  change nothing. The engine answers OKAY, merges the strobed bytes into
+  the one shadow, which holds the value last written for another session,
+  and sends the merged word to the units as the whole value for the
+  current session. Session 2's SYN then carries the DSCP of session 1, a
+  16-bit write of ``PORTS`` gives the SYN another session's local port,
+  and a 16-bit write of ``PEER_MAC_LO`` sends it to a mixed address.
+
+* ``probe_reset_answered_write`` with seed 1. A parameter write answered
+  before a reset must be kept by every unit. With the MAC taking a beat
+  every cycle, a write of ``IP_PARAMS`` or ``TCP_PARAMS`` taken up to 4
+  cycles after an order starts is answered while it still waits in the
+  template unit's queue, and the reset 1 cycle after the response empties
+  that queue. The SYN after the reset then carries the older TTL and DSCP,
+  or the older MSS and window scale. A write taken 5 cycles after the
+  start is kept.
 
 Targets not yet met or not measured
 -----------------------------------
@@ -379,13 +398,6 @@ Weaknesses
   the session races the command. ``probe_command_order`` drives the model
   itself in the order of the cycle rule and does not use the helper for
   the raced command.
-* A parameter write that has been answered can still wait in the template
-  unit's write queue, which drains only between frame reads. A reset in
-  that time empties the queue, so the template keeps its older copy while
-  the session engine keeps the new one, although the register map says
-  that the copies survive a reset. This was found by reading the RTL and
-  is not probed. Software that writes every parameter again after a reset
-  never sees it.
 * The specification fixes which segments delivery sends, the cycle of
   every beat on the strategy receive stream and every change of the
   prediction (section Strategy receive stream of ``doc/interface.rst``).

@@ -1125,6 +1125,28 @@ the testbench still fails it on the simulator's error count.
      - The reset of ``probe_reset_copies``, after which every parameter
        but the message lengths and ``ISN`` is written again with new
        values. The same checks hold with the new values.
+   * - ``probe_param_strobes``
+     - A session is written whole, another session then writes one of its
+       parameter registers, and the first session writes part of it:
+       ``IP_PARAMS`` with ``wstrb`` 0001, the peer port half of ``PORTS``
+       (0011) and the upper half of ``PEER_MAC_LO`` (1100). Each partial
+       write must be answered SLVERR, the shadow must still read the
+       other session's value, and the session's SYN must carry what was
+       written whole (TTL 64 and DSCP 57, the old ports, the old MAC).
+       Because INSERT takes the last key written for any session, the
+       ``PORTS`` case stages the key again under an unused ``SESSION``.
+       The session then runs an order and peer data.
+   * - ``probe_reset_answered_write``
+     - Session 0 is ESTABLISHED and session 1 CLOSED with every parameter
+       written (TTL 17, DSCP 5). With the MAC taking a beat every cycle,
+       an order of session 0 starts in cycle t, and a write of session
+       1's ``IP_PARAMS`` (TTL 99, DSCP 33) is taken in t + k for k from 0
+       to 5. ``rst`` rises for two cycles in the cycle after ``bvalid``,
+       whenever that comes. Only the 4-tuple and ``ISN`` are written
+       again before INSERT and OPEN, and the SYN must carry TTL 99 and
+       DSCP 33. The same runs for ``TCP_PARAMS`` (MSS 1000, window scale
+       5) against the SYN's options. A SYN that passes is answered and
+       the connection runs an order.
    * - ``probe_owed_rst_busy``
      - Session 1 is ABORTed with the MAC holding ``tready`` low, and
        DELETE waits for its RST. INSERT, OPEN, CLOSE, ABORT, READBACK,
@@ -2580,11 +2602,12 @@ testbench failed on each, also with the checker left out of the build.
 Status
 ------
 
-Every test in the list ends with its expected status. Three rows are
+Every test in the list ends with its expected status. Five rows are
 expected to fail (``fast_two_sessions`` and ``owed_rst_write_paced`` with
-seed 1, both on the fast-retransmission wait, and ``rx_latency_held``,
-whose stimulus does not reach the held-back event it is written for), and
-the known issues give the reasons. The list runs in a few minutes of
+seed 1, both on the fast-retransmission wait, ``rx_latency_held``, whose
+stimulus does not reach the held-back event it is written for, and
+``probe_param_strobes`` and ``probe_reset_answered_write``), and the
+known issues give the reasons. The list runs in a few minutes of
 simulation when ``make test`` runs the tests one after another, and the
 two 15,000-frame fuzz runs take most of that. ``make -C dv/tb fuzz-long``
 runs the 200,000-frame fuzz on every fuzz seed of the list.
