@@ -11,10 +11,10 @@ other.
 Failing tests
 -------------
 
-Every unit testbench passes. Five rows of ``dv/tests/tests.txt`` are
+Every unit testbench passes. Six rows of ``dv/tests/tests.txt`` are
 expected to fail: two on the fast-retransmission wait, one because its
-stimulus does not reach the case it measures, and two on faults at the
-register path:
+stimulus does not reach the case it measures, and three on faults at the
+register path and in a checker:
 
 * ``fast_two_sessions`` and ``owed_rst_write_paced`` with seed 1. When a
   second session's second duplicate ACK comes between a session's second
@@ -61,6 +61,13 @@ register path:
   that queue. The SYN after the reset then carries the older TTL and DSCP,
   or the older MSS and window scale. A write taken 5 cycles after the
   start is kept.
+
+* ``reset_one_cycle`` with seed 1. ``a_tmpl_ready_falls_at_open`` in
+  ``mtoe_conn_mgr_chk`` fails for both sessions in the first cycle after
+  each reset of exactly one cycle, although the specification sets no
+  minimum reset length and the reset clears ``tmpl_ready``. The tests that
+  reset for two cycles or more do not trigger it. The row lets the run go
+  on past the checker, and every other check of the test passes.
 
 Targets not yet met or not measured
 -----------------------------------

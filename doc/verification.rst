@@ -430,6 +430,15 @@ the testbench still fails it on the simulator's error count.
        during a register write. In the first cycle after each reset a
        frame, an order start and a register access are presented and must
        be accepted. The engine then carries traffic normally.
+   * - ``reset_one_cycle``
+     - Sessions 0 and 1 ESTABLISHED with their templates built and traffic
+       in both directions. ``rst`` is raised for exactly one cycle during
+       an order frame, during a received frame (with delivery open) and
+       during an RTO retransmission. After each, a frame, an order start
+       and a register access in the first cycle must be taken, every
+       session must read back CLOSED with no ``order_ready`` bit, and
+       both sessions must open again and carry an order and peer data.
+       No checker may fail.
    * - ``dr1_rto_stop``
      - The peer's ACK for all data lands from 6 cycles before to 10 cycles
        after the next commit, whose frame is lost. The RTO must resend it.
@@ -2602,12 +2611,12 @@ testbench failed on each, also with the checker left out of the build.
 Status
 ------
 
-Every test in the list ends with its expected status. Five rows are
+Every test in the list ends with its expected status. Six rows are
 expected to fail (``fast_two_sessions`` and ``owed_rst_write_paced`` with
 seed 1, both on the fast-retransmission wait, ``rx_latency_held``, whose
 stimulus does not reach the held-back event it is written for, and
-``probe_param_strobes`` and ``probe_reset_answered_write``), and the
-known issues give the reasons. The list runs in a few minutes of
+``probe_param_strobes``, ``probe_reset_answered_write`` and
+``reset_one_cycle``), and the known issues give the reasons. The list runs in a few minutes of
 simulation when ``make test`` runs the tests one after another, and the
 two 15,000-frame fuzz runs take most of that. ``make -C dv/tb fuzz-long``
 runs the 200,000-frame fuzz on every fuzz seed of the list.

@@ -78,8 +78,86 @@ static void reset_traffic(Bench& bench) {
   bench.finish();
 }
 
+// One-cycle resets in two-way traffic on sessions 0 and 1: during an order frame, during a received
+// frame and during an RTO retransmission. After each, an access in the first cycle must be taken,
+// every session must read back CLOSED with no order_ready bit, and both sessions must open and
+// run again.
+static void reset_one_cycle(Bench& bench) {
+  for (const char* pattern : {"Previous segment", "ACKed segment that wasn't captured", "[Rr]etransmission",
+                              "Dup ACK", "Out-Of-Order", "reused", "Spurious", "Duplicate"})
+    bench.expect_warning(pattern);
+  bring_up(bench, {0, 1});
+  uint32_t lost = 0;
+  bool drop = false;
+  bench.peer.engine_filter = [&](int s, Frame& f) {
+    if (!drop || s != 0 || f.payload.empty() || f.seq != lost) return Peer::kPass;
+    drop = false;
+    return Peer::kDrop;
+  };
+
+  const char* points[] = {"order frame", "received frame", "RTO retransmission"};
+  for (int point = 0; point < 3; point++) {
+    bench.context = points[point];
+    bench.peer.send_data(1, random_bytes(bench, 600), 300);
+    bench.strategy.queue(make_order(bench, 1, 0, 3));
+    if (point == 0) {
+      bench.strategy.queue(make_order(bench, 0, 2, 8));
+      bench.run_until([&] { return bench.mac_tx.in_frame() && bench.mac_tx.current().accept_cycles.size() >= 3 &&
+                                   bench.strategy.current() && bench.strategy.current()->order.session == 0; },
+                      4000, "order frame of session 0 on the wire");
+    } else if (point == 1) {
+      bench.peer.send_data(0, random_bytes(bench, 600), 600);
+      bench.run_until([&] { return bench.strategy.open_bytes.count(0) && bench.strategy.open_bytes[0].size() >= 64; },
+                      4000, "delivery of session 0 to start");
+    } else {
+      lost = bench.model.sessions[0].snd_nxt;
+      drop = true;
+      run_order(bench, make_order(bench, 0, 0, 3), 5);
+      auto seq_on_wire = [&] {
+        const Bytes& b = bench.mac_tx.current().bytes;
+        return (uint32_t)b[38] << 24 | b[39] << 16 | b[40] << 8 | b[41];
+      };
+      // Session 1 keeps receiving while the RTO runs
+      for (uint64_t limit = bench.cycle + (uint64_t)bench.rto_max * bench.tick_cycles;;) {
+        if (bench.mac_tx.in_frame() && bench.mac_tx.current().bytes.size() >= 56 && seq_on_wire() == lost) break;
+        if (bench.cycle > limit) {
+          bench.fail("no RTO retransmission of session 0 on the wire");
+          throw TestAbort{"retransmission"};
+        }
+        if (bench.cycle % 400 == 0) bench.peer.send_data(1, random_bytes(bench, 40), 40);
+        bench.tick();
+      }
+    }
+
+    bench.reset(1);
+    first_cycle_access(bench, point == 1);
+    for (int s = 0; s < kSessions; s++) bench.check_session(s, "after a one-cycle reset");
+
+    // Both sessions again, on new ISNs
+    bench.configure_global(false, 100);
+    for (int s = 0; s < 2; s++) {
+      SessionSetup setup = bench.default_setup(s);
+      setup.engine.isn += 0x01000000u * (uint32_t)(point + 1);
+      setup.peer.isn += 0x02000000u * (uint32_t)(point + 1);
+      bench.open_session(s, setup);
+    }
+    run_order(bench, make_order(bench, 0, 0, 3));
+    run_order(bench, make_order(bench, 1, 1, 3));
+    bench.peer.send_data(0, random_bytes(bench, 200), 100);
+    bench.settle(300);
+    bench.check_session(0, "traffic after a one-cycle reset");
+    bench.check_session(1, "traffic after a one-cycle reset");
+  }
+  bench.context.clear();
+  bench.peer.engine_filter = nullptr;
+  bench.finish();
+}
+
 namespace {
 struct Register {
-  Register() { register_test("reset_traffic", reset_traffic); }
+  Register() {
+    register_test("reset_traffic", reset_traffic);
+    register_test("reset_one_cycle", reset_one_cycle);
+  }
 } registration;
 }  // namespace
