@@ -339,10 +339,34 @@ builds and runs ``dv/unit/NAME``, for example::
     rx_b2b             1  pass  --frames 1500
 
 A known failure stays in the list as ``fail``, and the same test has a
-line in the known issues. The runner fails on a test that fails against
-``pass`` and also on one that passes against ``fail``, so the list must be
-changed once the fault is fixed. A row that cannot run (no such
-testbench or test, or a failed build) is an error whatever it expects.
+line in the known issues. A ``fail`` row also gives, in double quotes, the
+errors that its run is expected to report, and an indented line of quoted
+texts carries on the row above::
+
+    fast_two_sessions  1  fail  "session 0 fast retransmission 22 cycles after its third duplicate ACK, bound 16"
+                                "target fast_retransmit_cycles missed"
+
+Each quoted text is looked for in the error lines of the run's log (the
+testbench's ``ERROR`` lines, checker ``%Error`` lines, an abort or
+timeout, and the capture check). The run counts as an expected failure
+only if every text is found and every error line holds one of them, so
+a check of that test that was passing cannot regress unseen. A missed
+target shows as the error ``target NAME missed``. The testbench prints
+at most 40 errors, and the line that says so is an error no row lists. A
+``fail`` row runs with ``+verilator+error+limit+1000``, so a checker
+failure does not stop the run and the later checks still report. Every
+listed test reports its checks to the end after its listed error.
+
+The runner fails on a test that fails against ``pass``, on one that
+passes against ``fail``, and on a ``fail`` row with an unlisted error or
+without a listed one, so the list must be changed once the fault is
+fixed. A row that cannot run (no such testbench or test, or a failed
+build) is an error whatever it expects.
+
+A checker failure prints ``%Error`` with the checker's file, line and
+assertion name, and stops the simulation, so the run exits nonzero
+without a ``PASS`` line. Under a higher error limit the run goes on, and
+the testbench still fails it on the simulator's error count.
 
 .. list-table::
    :header-rows: 1
@@ -406,6 +430,15 @@ testbench or test, or a failed build) is an error whatever it expects.
        during a register write. In the first cycle after each reset a
        frame, an order start and a register access are presented and must
        be accepted. The engine then carries traffic normally.
+   * - ``reset_one_cycle``
+     - Sessions 0 and 1 ESTABLISHED with their templates built and traffic
+       in both directions. ``rst`` is raised for exactly one cycle during
+       an order frame, during a received frame (with delivery open) and
+       during an RTO retransmission. After each, a frame, an order start
+       and a register access in the first cycle must be taken, every
+       session must read back CLOSED with no ``order_ready`` bit, and
+       both sessions must open again and carry an order and peer data.
+       No checker may fail.
    * - ``dr1_rto_stop``
      - The peer's ACK for all data lands from 6 cycles before to 10 cycles
        after the next commit, whose frame is lost. The RTO must resend it.
@@ -1102,6 +1135,28 @@ testbench or test, or a failed build) is an error whatever it expects.
      - The reset of ``probe_reset_copies``, after which every parameter
        but the message lengths and ``ISN`` is written again with new
        values. The same checks hold with the new values.
+   * - ``probe_param_strobes``
+     - A session is written whole, another session then writes one of its
+       parameter registers, and the first session writes part of it:
+       ``IP_PARAMS`` with ``wstrb`` 0001, the peer port half of ``PORTS``
+       (0011) and the upper half of ``PEER_MAC_LO`` (1100). Each partial
+       write must be answered SLVERR, the shadow must still read the
+       other session's value, and the session's SYN must carry what was
+       written whole (TTL 64 and DSCP 57, the old ports, the old MAC).
+       Because INSERT takes the last key written for any session, the
+       ``PORTS`` case stages the key again under an unused ``SESSION``.
+       The session then runs an order and peer data.
+   * - ``probe_reset_answered_write``
+     - Session 0 is ESTABLISHED and session 1 CLOSED with every parameter
+       written (TTL 17, DSCP 5). With the MAC taking a beat every cycle,
+       an order of session 0 starts in cycle t, and a write of session
+       1's ``IP_PARAMS`` (TTL 99, DSCP 33) is taken in t + k for k from 0
+       to 5. ``rst`` rises for two cycles in the cycle after ``bvalid``,
+       whenever that comes. Only the 4-tuple and ``ISN`` are written
+       again before INSERT and OPEN, and the SYN must carry TTL 99 and
+       DSCP 33. The same runs for ``TCP_PARAMS`` (MSS 1000, window scale
+       5) against the SYN's options. A SYN that passes is answered and
+       the connection runs an order.
    * - ``probe_owed_rst_busy``
      - Session 1 is ABORTed with the MAC holding ``tready`` low, and
        DELETE waits for its RST. INSERT, OPEN, CLOSE, ABORT, READBACK,
@@ -2557,11 +2612,12 @@ testbench failed on each, also with the checker left out of the build.
 Status
 ------
 
-Every test in the list ends with its expected status. Three rows are
+Every test in the list ends with its expected status. Six rows are
 expected to fail (``fast_two_sessions`` and ``owed_rst_write_paced`` with
-seed 1, both on the fast-retransmission wait, and ``rx_latency_held``,
-whose stimulus does not reach the held-back event it is written for), and
-the known issues give the reasons. The list runs in a few minutes of
+seed 1, both on the fast-retransmission wait, ``rx_latency_held``, whose
+stimulus does not reach the held-back event it is written for, and
+``probe_param_strobes``, ``probe_reset_answered_write`` and
+``reset_one_cycle``), and the known issues give the reasons. The list runs in a few minutes of
 simulation when ``make test`` runs the tests one after another, and the
 two 15,000-frame fuzz runs take most of that. ``make -C dv/tb fuzz-long``
 runs the 200,000-frame fuzz on every fuzz seed of the list.
