@@ -872,7 +872,8 @@ Reset
 -----
 
 There is one clock and one reset, so a reset always resets the whole
-engine. It empties every FIFO and pipeline, invalidates every lookup
+engine. ``rst`` is synchronous and active high and has no minimum length,
+so a pulse of one cycle is a full reset. It empties every FIFO and pipeline, invalidates every lookup
 entry, marks every session CLOSED, disarms every timer, empties the free
 list, zeroes the counters and returns every register to its reset value
 in the register map (``doc/registers.rst``). RAM contents are
