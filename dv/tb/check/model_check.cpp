@@ -481,6 +481,36 @@ static void overlay() {
   CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
 }
 
+// Fields taken in r-1 or with the commit in r on a 300-byte message (38 beats). Only a fold of
+// an arrived beat below 16 is too late. A received beat from 16 on is reported, and a beat past
+// the message is dropped without a record.
+static void late_fields_at_commit() {
+  Fixture x;
+  x.establish(60000);
+  OrderRecord o;
+  o.session = 0;
+  o.type = 1;
+  o.start_cycle = 100;
+  o.payload_beats = 38;
+  o.tlast_beat = 37;
+  o.last_beat_cycle = 137;
+  o.commit_cycle = 140;
+  o.payload = Bytes(300, 0x5a);
+  const int64_t r = 140;
+  for (int64_t cycle : {r - 1, r}) {
+    o.late = {{(uint64_t)cycle, 20, 0x0f, 0x01020304}};
+    OrderOutcome received = x.engine.resolve(o, r, false);
+    CHECK(received.result == kSent && received.late_records.size() == 1 && received.payload[160] == 0x5a);
+    for (int beat : {38, 39, 127}) {
+      o.late = {{(uint64_t)cycle, beat, 0xff, 0}};
+      OrderOutcome past = x.engine.resolve(o, r, false);
+      CHECK(past.result == kSent && past.late_exceptions == 0 && past.late_records.empty());
+    }
+    o.late = {{(uint64_t)cycle, 15, 0x01, 0}};
+    CHECK(x.engine.resolve(o, r, false).result == kDeadline);
+  }
+}
+
 int main() {
   checksums();
   drop_order();
@@ -490,6 +520,7 @@ int main() {
   window_and_ready();
   simultaneous_open();
   overlay();
+  late_fields_at_commit();
   time_wait_fin();
   window_update_rule();
   printf("%s model_check (%d failures)\n", failures ? "FAIL" : "PASS", failures);

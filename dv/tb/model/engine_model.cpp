@@ -860,6 +860,13 @@ std::vector<bool> overlay_refused(const OrderRecord& order, uint64_t until_cycle
   return refused;
 }
 
+// Only a field with a byte inside the message is folded. The others are dropped.
+static bool inside_message(const OrderRecord::Late& late, uint32_t length) {
+  for (int i = 0; i < 8; i++)
+    if ((late.mask >> i & 1) && (uint32_t)late.beat * 8 + (uint32_t)i < length) return true;
+  return false;
+}
+
 Bytes apply_late_fields(const OrderRecord& order, size_t length, uint64_t until_cycle,
                         int* ignored) {
   Bytes bytes = order.payload;
@@ -947,7 +954,8 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
     // cannot finish in time. Between t+10 and that the specification gives no fold latency.
     bool fold_busy = false;
     for (const OrderRecord::Late& late : order.late) {
-      bool folded = late.cycle > order.start_cycle + (uint64_t)late.beat && late.beat < kFlopBeats;
+      bool folded = late.cycle > order.start_cycle + (uint64_t)late.beat && late.beat < kFlopBeats &&
+                    inside_message(late, length);
       if (!folded || (int64_t)late.cycle > decided) continue;
       if ((int64_t)late.cycle + 1 >= beat5_cycle)
         fold_busy = true;
@@ -977,7 +985,8 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
   for (size_t i = 0; i < order.late.size(); i++) {
     const OrderRecord::Late& late = order.late[i];
     bool too_late = (int64_t)late.cycle > decided;
-    bool beat_gone = late.beat >= kFlopBeats && (int64_t)late.cycle <= decided &&
+    // A beat past the message is never received, so its field is dropped without a record
+    bool beat_gone = late.beat >= kFlopBeats && late.beat < beats && (int64_t)late.cycle <= decided &&
                      late.cycle > order.start_cycle + (uint64_t)late.beat;
     if (beat_gone) out.late_exceptions++;
     if (too_late || beat_gone || refused[i])
