@@ -471,14 +471,44 @@ static void simultaneous_open() {
   CHECK(second.established && m.state == kEstablished && m.snd_una == m.iss + 1 && m.snd_wnd == 2000);
 }
 
-// The twelfth field for a beat not yet arrived, 16 or later, finds the overlay full
+// Overlay entries are counted in beats, so only a twelfth beat of 16 or more finds it full
 static void overlay() {
   OrderRecord o;
   o.start_cycle = 100;
-  for (int k = 0; k < 12; k++) o.late.push_back({100u + (uint64_t)k, 16 + k % 4, 1, 0});
+  o.payload_beats = 30;
+  for (int k = 0; k < 12; k++) o.late.push_back({100u + (uint64_t)k, 16 + k % 9, 1, 0});
   o.late.push_back({112, 4, 1, 0});
-  std::vector<bool> refused = overlay_refused(o, 200);
+  std::vector<bool> refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 0);
+
+  o.late.clear();
+  for (int k = 0; k < 11; k++) o.late.push_back({100u + (uint64_t)k, 16 + k, 1, 0});
+  o.late.push_back({111, 27, 1, 0});
+  o.late.push_back({112, 16, 2, 0});
+  o.late.push_back({113, 31, 1, 0});
+  refused = overlay_refused(o, 240, 200);
   CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
+}
+
+// A field on the last beat whose bytes all lie past a 60-byte message is not folded
+static void tail_field() {
+  Fixture x;
+  x.establish(60000);
+  x.engine.sessions[0].cfg.msg_len[0] = 60;
+  OrderRecord o;
+  o.session = 0;
+  o.type = 0;
+  o.start_cycle = 100;
+  o.payload_beats = 8;
+  o.tlast_beat = 7;
+  o.last_beat_cycle = 107;
+  o.commit_cycle = 112;
+  o.payload = Bytes(60, 0x11);
+  o.late.push_back({112, 7, 0xf0, 0});
+  OrderOutcome tail = x.engine.resolve(o, 112, false);
+  CHECK(tail.result == kSent && tail.late_records.empty());
+  o.late.back().mask = 0x18;
+  CHECK(x.engine.resolve(o, 112, false).result == kDeadline);
 }
 
 // Fields taken in r-1 or with the commit in r on a 300-byte message (38 beats). Only a fold of
@@ -521,6 +551,7 @@ int main() {
   simultaneous_open();
   overlay();
   late_fields_at_commit();
+  tail_field();
   time_wait_fin();
   window_update_rule();
   printf("%s model_check (%d failures)\n", failures ? "FAIL" : "PASS", failures);

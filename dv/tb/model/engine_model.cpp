@@ -843,19 +843,27 @@ uint64_t EngineModel::launch_delay(int payload_beats) {
   return payload_beats > kFitBeats ? (uint64_t)(payload_beats - kFitBeats) : 0;
 }
 
-// A field for beat 16 or later takes an overlay entry until the order ends, and one that finds
-// all entries taken is ignored like a late strobe
-std::vector<bool> overlay_refused(const OrderRecord& order, uint64_t until_cycle) {
+bool beat_arrived(const OrderRecord& order, int beat, uint64_t cycle) {
+  return order.start_cycle + (uint64_t)beat < cycle;
+}
+
+// A field for a beat of 16 or more that has not arrived takes that beat's overlay entry, or
+// shares it when the beat holds one already. Entries are kept until the order ends. A field
+// for a new beat that finds all entries taken is ignored like a late strobe. Fields past the
+// message are dropped and take no entry.
+std::vector<bool> overlay_refused(const OrderRecord& order, size_t length, uint64_t until_cycle) {
   std::vector<bool> refused(order.late.size(), false);
-  int entries = 0;
+  int beats = (int)((length + 7) / 8);
+  std::vector<int> held;
   for (size_t i = 0; i < order.late.size(); i++) {
     const OrderRecord::Late& late = order.late[i];
-    if (late.cycle > until_cycle || late.beat < kFlopBeats) continue;
-    if (late.cycle > order.start_cycle + (uint64_t)late.beat) continue;
-    if (entries == kOverlayEntries)
+    if (late.cycle > until_cycle || late.beat < kFlopBeats || late.beat >= beats) continue;
+    if (beat_arrived(order, late.beat, late.cycle)) continue;
+    if (std::find(held.begin(), held.end(), late.beat) != held.end()) continue;
+    if ((int)held.size() == kOverlayEntries)
       refused[i] = true;
     else
-      entries++;
+      held.push_back(late.beat);
   }
   return refused;
 }
@@ -872,17 +880,17 @@ Bytes apply_late_fields(const OrderRecord& order, size_t length, uint64_t until_
   Bytes bytes = order.payload;
   bytes.resize(length, 0);
   *ignored = 0;
-  std::vector<bool> refused = overlay_refused(order, until_cycle);
+  std::vector<bool> refused = overlay_refused(order, length, until_cycle);
   for (size_t i = 0; i < order.late.size(); i++) {
     const OrderRecord::Late& late = order.late[i];
     if (late.cycle > until_cycle || refused[i]) {
       (*ignored)++;
       continue;
     }
-    if (late.beat >= kFlopBeats && late.cycle > order.start_cycle + (uint64_t)late.beat) continue;
-    for (int i = 0; i < 8; i++) {
-      size_t at = (size_t)late.beat * 8 + i;
-      if ((late.mask >> i & 1) && at < length) bytes[at] = (uint8_t)(late.data >> (8 * i));
+    if (late.beat >= kFlopBeats && beat_arrived(order, late.beat, late.cycle)) continue;
+    for (int lane = 0; lane < 8; lane++) {
+      size_t at = (size_t)late.beat * 8 + lane;
+      if ((late.mask >> lane & 1) && at < length) bytes[at] = (uint8_t)(late.data >> (8 * lane));
     }
   }
   return bytes;
@@ -954,7 +962,7 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
     // cannot finish in time. Between t+10 and that the specification gives no fold latency.
     bool fold_busy = false;
     for (const OrderRecord::Late& late : order.late) {
-      bool folded = late.cycle > order.start_cycle + (uint64_t)late.beat && late.beat < kFlopBeats &&
+      bool folded = late.beat < kFlopBeats && beat_arrived(order, late.beat, late.cycle) &&
                     inside_message(late, length);
       if (!folded || (int64_t)late.cycle > decided) continue;
       if ((int64_t)late.cycle + 1 >= beat5_cycle)
@@ -981,13 +989,13 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
 
   // Every strobe or late field after the deciding one is ignored and reported
   out.payload = apply_late_fields(order, length, (uint64_t)decided, &out.late_exceptions);
-  std::vector<bool> refused = overlay_refused(order, (uint64_t)decided);
+  std::vector<bool> refused = overlay_refused(order, length, (uint64_t)decided);
   for (size_t i = 0; i < order.late.size(); i++) {
     const OrderRecord::Late& late = order.late[i];
     bool too_late = (int64_t)late.cycle > decided;
     // A beat past the message is never received, so its field is dropped without a record
     bool beat_gone = late.beat >= kFlopBeats && late.beat < beats && (int64_t)late.cycle <= decided &&
-                     late.cycle > order.start_cycle + (uint64_t)late.beat;
+                     beat_arrived(order, late.beat, late.cycle);
     if (beat_gone) out.late_exceptions++;
     if (too_late || beat_gone || refused[i])
       out.late_records.push_back({2, late_field_data(late.beat, late.mask)});

@@ -334,7 +334,8 @@ class EngineModel {
 
 Bytes apply_late_fields(const OrderRecord& order, size_t length, uint64_t until_cycle,
                         int* ignored);
-std::vector<bool> overlay_refused(const OrderRecord& order, uint64_t until_cycle);
+std::vector<bool> overlay_refused(const OrderRecord& order, size_t length, uint64_t until_cycle);
+bool beat_arrived(const OrderRecord& order, int beat, uint64_t cycle);
 
 // Data word of a LATE_STROBE record for an ignored late field
 inline uint32_t late_field_data(int beat, uint8_t mask) { return (uint32_t)(beat & 0x7f) << 8 | mask; }
