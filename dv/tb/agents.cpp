@@ -234,6 +234,7 @@ void Strategy::sample(Vmtoe_top* top, uint64_t cycle) {
     if (payload_valid_ && top->s_order_tready) {
       run_.beats_sent++;
       run_.last_beat_cycle = cycle;
+      run_.beat_cycles.push_back(cycle);
       if (run_.order.payload_gap_after == run_.beats_sent - 1)
         run_.stall = run_.order.payload_gap_cycles;
     }

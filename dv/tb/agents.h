@@ -134,6 +134,7 @@ class Strategy {
     int beats_total = 0;
     int stall = 0;
     uint64_t last_beat_cycle = 0;
+    std::vector<uint64_t> beat_cycles;
     std::vector<uint64_t> commit_cycles, abort_cycles;
     std::vector<std::pair<uint64_t, Late>> late_cycles;
     bool done_payload = false;

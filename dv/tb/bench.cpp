@@ -355,6 +355,7 @@ OrderRecord Bench::record_of(PendingOrder& o) {
   record.payload_beats = o.run.beats_sent;
   record.tlast_beat = o.run.beats_sent == o.run.beats_total ? o.run.beats_total - 1 : -1;
   record.last_beat_cycle = o.run.last_beat_cycle;
+  record.beat_cycles = o.run.beat_cycles;
   int length = model.sessions[record.session].cfg.msg_len[record.type];
   int beats = (length + 7) / 8;
   if (o.run.beats_total != beats) record.tlast_beat = o.run.beats_total - 1;

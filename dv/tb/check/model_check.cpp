@@ -488,6 +488,13 @@ static void overlay() {
   o.late.push_back({113, 31, 1, 0});
   refused = overlay_refused(o, 240, 200);
   CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
+
+  // A beat taken late has not arrived, so its field still takes an entry
+  o.late.clear();
+  o.late.push_back({120, 18, 1, 0});
+  CHECK(beat_arrived(o, 18, 120));
+  for (int k = 0; k < 30; k++) o.beat_cycles.push_back(100u + (uint64_t)k + (k >= 10 ? 40 : 0));
+  CHECK(!beat_arrived(o, 18, 120) && beat_arrived(o, 9, 120));
 }
 
 // A field on the last beat whose bytes all lie past a 60-byte message is not folded

@@ -844,7 +844,8 @@ uint64_t EngineModel::launch_delay(int payload_beats) {
 }
 
 bool beat_arrived(const OrderRecord& order, int beat, uint64_t cycle) {
-  return order.start_cycle + (uint64_t)beat < cycle;
+  if (!order.beat_cycles.empty()) return beat < (int)order.beat_cycles.size() && order.beat_cycles[beat] < cycle;
+  return beat < order.payload_beats && order.start_cycle + (uint64_t)beat < cycle;
 }
 
 // A field for a beat of 16 or more that has not arrived takes that beat's overlay entry, or

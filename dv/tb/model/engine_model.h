@@ -245,6 +245,8 @@ struct OrderRecord {
   // The last beat's tkeep disagrees with the length
   bool keep_error = false;
   uint64_t last_beat_cycle = 0;
+  // Cycle each payload beat was taken, or empty for one beat a cycle from the start
+  std::vector<uint64_t> beat_cycles;
   int64_t commit_cycle = -1;
   int64_t abort_cycle = -1;
   struct Late {
