@@ -213,8 +213,13 @@ void Strategy::drive(Vmtoe_top* top, uint64_t cycle) {
     top->order_abort = 1;
     run_.abort_cycles.push_back(cycle);
   }
+  // The port takes one field a cycle, so a second field in one cycle would be recorded but
+  // never driven
+  bool late_driven = false;
   for (const Late& late : order.late) {
     if (offset != (uint64_t)late.offset) continue;
+    if (late_driven) bench_.fail("strategy: two late fields at offset %d, the port takes one a cycle", late.offset);
+    late_driven = true;
     top->s_late_valid = 1;
     top->s_late_beat = late.beat;
     top->s_late_mask = late.mask;
