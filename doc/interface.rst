@@ -310,8 +310,10 @@ for an already received beat at index 16 or more, or any late field after
 the order is resolved, is ignored and raises a LATE_STROBE exception. The
 overlay for beats 16 and up has eleven entries, one per beat, enough for
 one field per cycle from t to t+10. Fields for one beat share its entry,
-the newest byte winning, so twelve fields over nine beats all fit. A field
-for another beat that finds every entry taken is ignored the same way.
+the newest byte winning, so twelve fields over nine beats all fit. An
+entry is given back in the cycle its payload beat is accepted, and a field
+for another beat can take it from the next cycle on. A field for another
+beat that finds every entry taken is ignored the same way.
 Late bytes past the message length are dropped. No field sent by t+10 is
 refused, because beat 16 cannot arrive before t+16.
 
