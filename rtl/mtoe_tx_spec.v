@@ -178,6 +178,7 @@ module mtoe_tx_spec #(
 
   wire stage_reject;
   wire stage_payload_ok;
+  wire stage_late_fold;
   wire stage_fold_busy;
   wire stage_replay_busy;
 
@@ -313,7 +314,10 @@ module mtoe_tx_spec #(
   wire held_length = held_fire && !length_error_reg && held_bad;
   wire commit_all = commit_reg || (held_live && order_commit && !order_abort);
   wire abort_all = abort_reg || (held_live && order_abort);
-  wire fold_now = stage_fold_busy || (held_live && s_late_valid);
+  // Only a field that the staging folds holds up the sum. A field for a
+  // received regfile beat is refused and bytes past the message are
+  // dropped, so neither can delay the order.
+  wire fold_now = stage_fold_busy || (held_live && s_late_valid && stage_late_fold);
   wire payload_all = stage_payload_ok && !length_error_reg && !held_length;
   wire go = csum_valid && commit_all && !abort_all && payload_all && !fold_now && state_ok && window_ok;
 
@@ -496,6 +500,7 @@ module mtoe_tx_spec #(
       .rd_data     (ord_rd_data),
       .psum        (ord_psum),
       .payload_ok  (stage_payload_ok),
+      .late_fold   (stage_late_fold),
       .fold_busy   (stage_fold_busy),
       .replay_start(go),
       .replay_busy (stage_replay_busy),

@@ -41,6 +41,7 @@ module mtoe_tx_spec_stage (
     // Payload sum
     output wire [`MTOE_CSUM_W-1:0] psum,
     output wire                    payload_ok,
+    output wire                    late_fold,
     output wire                    fold_busy,
 
     // Replay of a committed order to the buffer
@@ -122,8 +123,11 @@ module mtoe_tx_spec_stage (
   wire field_low = (late_beat < FLOP_BEATS);
   wire field_arriving = field && pay_valid && (late_beat == pay_index);
   wire field_arrived = field && ({1'b0, late_beat} < arrived);
-  wire field_fold = late_valid && !order_idle && field_low && (fold_bytes != {KEEP_W{1'b0}}) &&
+  // The fold decision reads the late inputs and flops only, never the
+  // start-cycle table read, because the controller's go path uses it
+  wire fold_hit = !order_idle && field_low && (fold_bytes != {KEEP_W{1'b0}}) &&
       ({1'b0, late_beat} < arrived_reg);
+  wire field_fold = late_valid && fold_hit;
   wire field_hold = field && !field_low && !field_arrived && !field_arriving;
   wire [DATA_W-1:0] late_bits = bit_mask(late_bytes);
   wire [FLOP_W-1:0] late_slot = late_beat[FLOP_W-1:0];
@@ -417,6 +421,7 @@ module mtoe_tx_spec_stage (
 
   assign psum       = psum_reg;
   assign payload_ok = payload_ok_reg;
+  assign late_fold  = fold_hit;
   assign fold_busy  = fold_valid_reg;
 
   // Replay to the buffer

@@ -46,6 +46,7 @@
   bit [63:0] exp_bw[$];
   int result_counts[7];
   int cover_early, cover_same, cover_fold, cover_reject;
+  int cover_decide_refused, cover_decide_dropped, cover_decide_folded;
   int exc_seen;
 
   // Model of the order rules
@@ -300,7 +301,12 @@
     commit_all = o_commit || commit_take;
     abort_all = o_abort || abort_take;
     payload_all = (o_arrived >= o_beats) && (o_last_arrival <= cycle - 2) && !lenerr_before && !len_now;
-    fold_busy = o_fold_prev || field_take;
+    fold_busy = o_fold_prev || fold_now;
+    if (csum_valid && commit_take && field_take && payload_all) begin
+      if (field_reject) cover_decide_refused++;
+      else if (eff == 0) cover_decide_dropped++;
+      else if (fold_now) cover_decide_folded++;
+    end
     exp_go = csum_valid && commit_all && !abort_all && payload_all && !fold_busy &&
         (env_state[o_s] == `MTOE_ST_ESTABLISHED || env_state[o_s] == `MTOE_ST_CLOSE_WAIT) &&
         seq_le(o_seq + o_len, env_lim[o_s]);
@@ -670,6 +676,54 @@
     env_rsv = 1;
   endtask
 
+  // A late field in the cycle of the deciding commit, or one cycle before it,
+  // swept over the sampling cycle. Only a folded field may end the order
+  // DEADLINE, so a received regfile beat and bytes past the message must not.
+  task automatic late_field_at_decision();
+    automatic int lens[5] = '{60, 160, 201, 255, 300};
+    automatic int refused = cover_decide_refused;
+    automatic int dropped = cover_decide_dropped;
+    automatic int folded = cover_decide_folded;
+    for (int i = 0; i < 5; i++) begin
+      automatic int len = lens[i];
+      automatic int beats = beats_of(len);
+      write_len(1, 2, len);
+      repeat (4) tick();
+      for (int kind = 0; kind < 4; kind++) begin
+        if (kind == 0 && beats <= FLOP_BEATS) continue;
+        if (kind == 1 && beats >= MAX_BEATS) continue;
+        if (kind == 3 && keep_of(len) == 8'hff) continue;
+        for (int off = beats - 2; off <= beats + 8; off++) begin
+          for (int lead = 0; lead < 2; lead++) begin
+            automatic order_t o = plain(1, 2);
+            automatic late_t l = random_late(off - lead, beats);
+            case (kind)
+              0: l.beat = $urandom_range(FLOP_BEATS, beats - 1);
+              1: l.beat = $urandom_range(beats, MAX_BEATS - 1);
+              2: l.beat = $urandom_range(0, (beats < FLOP_BEATS ? beats : FLOP_BEATS) - 1);
+              default: begin
+                l.beat = beats - 1;
+                l.mask = ~keep_of(len);
+              end
+            endcase
+            o.commits.push_back(off);
+            o.lates.push_back(l);
+            run_order(o);
+          end
+        end
+      end
+    end
+    settle();
+    refused = cover_decide_refused - refused;
+    dropped = cover_decide_dropped - dropped;
+    folded  = cover_decide_folded - folded;
+    $display("late field at the decision: refused %0d, dropped %0d, folded %0d", refused, dropped,
+             folded);
+    checks++;
+    if (refused == 0 || dropped == 0 || folded == 0)
+      fail("late fields with the deciding commit missed a case");
+  endtask
+
   task automatic run_scenarios();
     // Sessions 0 to 3 carry orders, 4 has templates missing, 5 is closing
     for (int s = 0; s < 6; s++) begin
@@ -743,6 +797,8 @@
     end
     settle();
     $display("deadline sweep done");
+
+    late_field_at_decision();
 
     // Refused starts: not ready, templates missing, closing, bad lengths
     write_len(2, 0, 0);
