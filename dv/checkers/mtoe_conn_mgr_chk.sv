@@ -67,13 +67,16 @@ module mtoe_conn_mgr_chk (
   assert property (@(posedge clk) disable iff (rst) lk_open |-> !lk_cmd_valid);
   a_hev_held :
   assert property (@(posedge clk) disable iff (rst) hev_valid && !hev_ready |=> hev_valid);
-  // No SYN-slot build starts under a frame of its session
+  // No SYN-slot build starts under a frame of its session. The history
+  // flops below take their reset values in a reset cycle, because the
+  // published values of that cycle still come from before the reset.
   logic [31:0] busy_prev;
-  always_ff @(posedge clk) busy_prev <= frame_busy;
+  always_ff @(posedge clk) busy_prev <= rst ? 32'd0 : frame_busy;
 
   a_syn_build_idle :
-  assert property (@(posedge clk) disable iff (rst)
-      $rose(bld_valid) && !bld_full |-> !busy_prev[bld_session]);
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      bld_valid
+  ) && !bld_full |-> !busy_prev[bld_session]);
   a_bld_held :
   assert property (@(posedge clk) disable iff (rst) bld_valid && !bld_ready |=> bld_valid);
 
@@ -89,13 +92,19 @@ module mtoe_conn_mgr_chk (
   logic [31:0] owed_prev;
   logic [31:0] owed_prev2;
   always_ff @(posedge clk) begin
-    owed_prev  <= rst_owed;
-    owed_prev2 <= owed_prev;
+    if (rst) begin
+      owed_prev  <= 32'd0;
+      owed_prev2 <= 32'd0;
+    end else begin
+      owed_prev  <= rst_owed;
+      owed_prev2 <= owed_prev;
+    end
   end
 
   a_cmd_build_after_rst :
-  assert property (@(posedge clk) disable iff (rst)
-      $rose(bld_valid) && bld_for_cmd_reg |-> !owed_prev2[bld_session]);
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      bld_valid
+  ) && bld_for_cmd_reg |-> !owed_prev2[bld_session]);
 
   // A closed connection starts no build of its own, so an owed RST waits
   // for at most the build already running, and rst_unbuilt and the
@@ -105,11 +114,12 @@ module mtoe_conn_mgr_chk (
   always_comb begin
     for (int s = 0; s < 32; s++) closed[s] = tcp_state[s*4+:4] == `MTOE_ST_CLOSED;
   end
-  always_ff @(posedge clk) closed_prev <= closed;
+  always_ff @(posedge clk) closed_prev <= rst ? 32'hFFFF_FFFF : closed;
 
   a_no_build_after_close :
-  assert property (@(posedge clk) disable iff (rst)
-      $rose(bld_valid) && !bld_for_cmd_reg |-> !closed_prev[bld_session]);
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      bld_valid
+  ) && !bld_for_cmd_reg |-> !closed_prev[bld_session]);
 
   a_tmpl_building :
   assert property (@(posedge clk) disable iff (rst)
@@ -126,17 +136,19 @@ module mtoe_conn_mgr_chk (
 
   // An owed RST can wait on the control slot while OPEN's build waits for
   // it, so tmpl_ready falls only after OPEN's open_* broadcast
-  logic       open_prev;
-  logic [4:0] open_session_prev;
+  logic        open_prev;
+  logic [ 4:0] open_session_prev;
+  logic [31:0] tmpl_ready_prev;
   always_ff @(posedge clk) begin
-    open_prev         <= open_valid;
+    open_prev         <= open_valid && !rst;
     open_session_prev <= open_session;
+    tmpl_ready_prev   <= rst ? 32'd0 : tmpl_ready;
   end
 
   for (genvar s = 0; s < 32; s++) begin : g_tmpl
     a_tmpl_ready_falls_at_open :
     assert property (@(posedge clk) disable iff (rst)
-        $fell(tmpl_ready[s]) |-> open_prev && open_session_prev == s);
+        tmpl_ready_prev[s] && !tmpl_ready[s] |-> open_prev && open_session_prev == s);
   end
 endmodule
 

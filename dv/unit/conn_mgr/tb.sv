@@ -978,6 +978,24 @@ module tb;
     command(`MTOE_CMD_OPEN, 8, 32'h55, `MTOE_REFUSE_NONE, "open after reset");
     expect_trace('{"insert", "build syn", "open", "hev 1"}, 8, "after reset");
 
+    // A reset of exactly one cycle with session 8 ESTABLISHED and built. The
+    // published state shows CLOSED from the first cycle after it.
+    handshake_settles(8, 1'b1, 1'b1);
+    step(60);
+    check(tmpl_ready[8], "tmpl_ready before the one-cycle reset");
+    trace.delete();
+    rst = 1'b1;
+    step();
+    rst = 1'b0;
+    set_state(8, `MTOE_ST_CLOSED);
+    step();
+    check(tmpl_ready == '0 && conn_closing == '0, "session flags after a one-cycle reset");
+    step(20);
+    check(trace.size() == 0, "requests after a one-cycle reset");
+    command(`MTOE_CMD_INSERT, 8, 0, `MTOE_REFUSE_NONE, "insert after a one-cycle reset");
+    command(`MTOE_CMD_OPEN, 8, 32'h66, `MTOE_REFUSE_NONE, "open after a one-cycle reset");
+    expect_trace('{"insert", "build syn", "open", "hev 1"}, 8, "after a one-cycle reset");
+
     step(10);
     if (errors == 0) begin
       $display("PASS conn_mgr: %0d checks", checks);
