@@ -17,12 +17,13 @@ module mtoe_rx_lookup_chk #(
     input logic [SESSIONS-1:0] match_reg
 );
 
-  // Answers one cycle after the request
+  // Answers one cycle after the request. A request seen in a reset cycle
+  // is not taken, even after a reset of one cycle.
   answer_after_request :
-  assert property (@(posedge clk) disable iff (rst) lk_res_valid == $past(lk_req_valid));
+  assert property (@(posedge clk) disable iff (rst) lk_res_valid == $past(lk_req_valid && !rst));
 
   done_after_command :
-  assert property (@(posedge clk) disable iff (rst) lk_cmd_done == $past(lk_cmd_valid));
+  assert property (@(posedge clk) disable iff (rst) lk_cmd_done == $past(lk_cmd_valid && !rst));
 
   hit_is_one_entry :
   assert property (@(posedge clk) disable iff (rst) lk_res_hit |-> (lk_res_valid && $onehot(

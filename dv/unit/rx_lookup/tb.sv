@@ -262,6 +262,18 @@ module tb;
     // Random traffic, with a reset in the middle
     for (int c = 0; c < CYCLES; c++) begin
       @(negedge clk);
+      // A one-cycle reset under a request and a command, which the
+      // requesters' flops still hold in the reset cycle
+      if (c == CYCLES / 4) begin
+        rst = 1'b1;
+        lk_cmd_valid = 1'b1;
+        lk_req_valid = 1'b1;
+        @(negedge clk);
+        rst = 1'b0;
+        lk_cmd_valid = 1'b0;
+        lk_req_valid = 1'b0;
+        @(negedge clk);
+      end
       if (c == CYCLES / 2) begin
         rst = 1'b1;
         lk_cmd_valid = 1'b0;
