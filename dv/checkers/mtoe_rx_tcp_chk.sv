@@ -113,8 +113,17 @@ module mtoe_rx_tcp_chk #(
   verdict_three_cycles :
   assert property (@(posedge clk) disable iff (rst) (sev_valid && sev_ready) |-> ##3 vd_valid);
 
+  // Takes of the last three cycles. A reset empties the pipeline, so it
+  // clears them, even when it lasts one cycle.
+  logic [2:0] take_history;
+
+  always_ff @(posedge clk) begin
+    if (rst) take_history <= '0;
+    else take_history <= {take_history[1:0], sev_valid && sev_ready};
+  end
+
   verdict_only_after_take :
-  assert property (@(posedge clk) disable iff (rst) vd_valid |-> $past(sev_valid && sev_ready, 3));
+  assert property (@(posedge clk) disable iff (rst) vd_valid |-> take_history[2]);
 
   logic [2:0] sev_wait;
 
@@ -162,9 +171,16 @@ module mtoe_rx_tcp_chk #(
   logic [SESSIONS*`MTOE_SEQ_W-1:0] rcv_lim_last;
   logic edge_error;
 
+  // The published values of a reset cycle still come from before it, so
+  // the copies take the reset values instead
   always_ff @(posedge clk) begin
-    state_last   <= tcp_state;
-    rcv_lim_last <= tcp_rcv_lim;
+    if (rst) begin
+      state_last   <= {SESSIONS{`MTOE_ST_CLOSED}};
+      rcv_lim_last <= '0;
+    end else begin
+      state_last   <= tcp_state;
+      rcv_lim_last <= tcp_rcv_lim;
+    end
   end
 
   function automatic logic synced(logic [`MTOE_STATE_W-1:0] state);

@@ -104,7 +104,7 @@ module mtoe_cover #(
   // Session states and transitions, on the published state of any session
   wire  [SESSIONS*STATE_W-1:0] state_now = mtoe_top.tcp_state;
   logic [SESSIONS*STATE_W-1:0] state_last;
-  always_ff @(posedge clk) state_last <= state_now;
+  always_ff @(posedge clk) state_last <= rst ? {SESSIONS{`MTOE_ST_CLOSED}} : state_now;
 
   logic [15:0] state_seen;
   logic [15:0] move_seen  [16];
