@@ -194,13 +194,13 @@ Targets not yet met or not measured
        - Worst output path
        - Worst register path
      * - 32 sessions, 1,024 pages
-       - +1,020 ps
-       - ``ord_len``, 17 levels
-       - overlay entry, +1,286 ps, 26 levels
+       - +949 ps
+       - ``s_late_beat`` to ``ord_csum_go``, 21 levels
+       - flop beat, +1,206 ps, 26 levels
      * - 8 sessions, 256 pages
-       - +1,062 ps
-       - ``ord_csum_go``, 18 levels
-       - overlay entry, +1,344 ps, 25 levels
+       - +1,045 ps
+       - ``tcp_snd_lim`` to ``ord_csum_go``, 19 levels
+       - flop beat, +1,433 ps, 22 levels
 * Start to wire is 2 cycles on an idle link only. Behind a frame in flight
   it is 4 to 5 cycles (``start_behind``), because a beat presented on
   AXI4-Stream cannot change, so the cut beat takes one MAC beat slot (2 or
