@@ -489,6 +489,35 @@ static void overlay() {
   refused = overlay_refused(o, 240, 200);
   CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
 
+  // Beat 16, taken in 116, gives its entry back then, so beat 28 finds the overlay full in 116
+  // and takes the entry in 117. A field for beat 16 itself in 116 still shares its entry.
+  o.late.clear();
+  for (int k = 0; k < 11; k++) o.late.push_back({100u + (uint64_t)k, 16 + k, 1, 0});
+  o.late.push_back({116, 28, 1, 0});
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
+  o.late.back().cycle = 117;
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 0);
+  o.late.back() = {116, 16, 2, 0};
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 0);
+
+  // Each entry is free one cycle after its own beat is taken. With beats 17 and up stalled by
+  // 20 cycles, beat 27 takes the entry of beat 16 in 117, beat 28 finds none in 118 or in 137
+  // (beat 17 taken), and beat 29 takes the entry of beat 17 in 138.
+  o.late.clear();
+  for (int k = 0; k < 11; k++) o.late.push_back({100u + (uint64_t)k, 16 + k, 1, 0});
+  o.late.push_back({117, 27, 1, 0});
+  o.late.push_back({118, 28, 1, 0});
+  o.late.push_back({137, 28, 2, 0});
+  o.late.push_back({138, 29, 1, 0});
+  for (int k = 0; k < 30; k++) o.beat_cycles.push_back(100u + (uint64_t)k + (k >= 17 ? 20 : 0));
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 2 && !refused[11] && refused[12] && refused[13] &&
+        !refused[14]);
+  o.beat_cycles.clear();
+
   // A beat taken late has not arrived, so its field still takes an entry
   o.late.clear();
   o.late.push_back({120, 18, 1, 0});

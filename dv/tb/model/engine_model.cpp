@@ -849,17 +849,28 @@ bool beat_arrived(const OrderRecord& order, int beat, uint64_t cycle) {
 }
 
 // A field for a beat of 16 or more that has not arrived takes that beat's overlay entry, or
-// shares it when the beat holds one already. Entries are kept until the order ends. A field
-// for a new beat that finds all entries taken is ignored like a late strobe. Fields past the
-// message are dropped and take no entry.
+// shares it when the beat holds one already. An entry is given back in the cycle its payload
+// beat is taken and is free for another beat from the next cycle on. A field for a new beat
+// that finds all entries taken is ignored like a late strobe. Fields past the message are
+// dropped and take no entry.
 std::vector<bool> overlay_refused(const OrderRecord& order, size_t length, uint64_t until_cycle) {
   std::vector<bool> refused(order.late.size(), false);
   int beats = (int)((length + 7) / 8);
   std::vector<int> held;
-  for (size_t i = 0; i < order.late.size(); i++) {
+  std::vector<size_t> by_cycle(order.late.size());
+  for (size_t i = 0; i < by_cycle.size(); i++) by_cycle[i] = i;
+  std::stable_sort(by_cycle.begin(), by_cycle.end(),
+                   [&](size_t a, size_t b) { return order.late[a].cycle < order.late[b].cycle; });
+  for (size_t i : by_cycle) {
     const OrderRecord::Late& late = order.late[i];
     if (late.cycle > until_cycle || late.beat < kFlopBeats || late.beat >= beats) continue;
     if (beat_arrived(order, late.beat, late.cycle)) continue;
+
+    // Entries whose beat was taken before this cycle
+    held.erase(std::remove_if(held.begin(), held.end(),
+                              [&](int beat) { return beat_arrived(order, beat, late.cycle); }),
+               held.end());
+
     if (std::find(held.begin(), held.end(), late.beat) != held.end()) continue;
     if ((int)held.size() == kOverlayEntries)
       refused[i] = true;
