@@ -61,6 +61,15 @@ void run_fields(Bench& bench, const char* what, const std::vector<Field>& fields
   const Bench::PendingOrder& o = run_order(bench, order, 150);
   Seen seen = seen_since(bench, tx_mark, exception_mark, o.predicted.seq, expected.size());
 
+  // The cases count cycles from beats taken one a cycle from t
+  size_t beats = (expected.size() + 7) / 8;
+  if (o.run.beat_cycles.size() != beats)
+    bench.fail("%s: %zu payload beats taken, expected %zu", what, o.run.beat_cycles.size(), beats);
+  for (size_t k = 0; k < o.run.beat_cycles.size(); k++)
+    if (o.run.beat_cycles[k] != o.run.start_cycle + k)
+      bench.fail("%s: payload beat %zu taken in t+%llu, expected t+%zu", what, k,
+                 (unsigned long long)(o.run.beat_cycles[k] - o.run.start_cycle), k);
+
   // Model against the specification
   if (o.predicted.result != kSent) bench.fail("%s: model predicts %s, expected SENT", what, result_name(o.predicted.result));
   if (o.predicted.payload != expected) bench.fail("%s: model payload differs from the fields merged newest first", what);
@@ -90,7 +99,7 @@ void run_fields(Bench& bench, const char* what, const std::vector<Field>& fields
 
 }  // namespace
 
-// Beats 16 and up of a 30-beat message arrive from t+16, after every field below. The port
+// Beat k of a 30-beat message is taken in t+k, so beats 16 and up arrive from t+16. The port
 // takes one field a cycle, so twelve fields run from t to t+11.
 static void overlay_shared(Bench& bench) {
   bring_up(bench, {0}, [](int, SessionSetup& setup) { setup.engine.msg_len[0] = 240; });
@@ -110,6 +119,15 @@ static void overlay_shared(Bench& bench) {
   full.push_back({12, 16, 0xf0});
   full.push_back({16, 16, 0x0c});
 
+  // Beat 16 is accepted in t+16 and gives its entry back then, so a field for beat 28 in t+16
+  // still finds the overlay full and one in t+17 takes the freed entry
+  std::vector<Field> refill;
+  for (int k = 0; k <= 10; k++) refill.push_back({k, 16 + k, (uint8_t)(1u << (k % 8))});
+  std::vector<Field> in_release = refill;
+  in_release.push_back({16, 28, 0xff});
+  std::vector<Field> after_release = refill;
+  after_release.push_back({17, 28, 0xff});
+
   for (int phase : {0, 7, 19}) {
     bench.mac_tx.phase = phase;
     char what[96];
@@ -117,6 +135,10 @@ static void overlay_shared(Bench& bench) {
     run_fields(bench, what, nine_beats, {});
     snprintf(what, sizeof what, "phase %d, twelfth beat with the overlay full", phase);
     run_fields(bench, what, full, {11});
+    snprintf(what, sizeof what, "phase %d, beat 28 in the cycle beat 16 is accepted", phase);
+    run_fields(bench, what, in_release, {11});
+    snprintf(what, sizeof what, "phase %d, beat 28 in the cycle after beat 16 is accepted", phase);
+    run_fields(bench, what, after_release, {});
   }
   bench.mac_tx.phase = 0;
   bench.check_session(0, "after the overlay orders");
