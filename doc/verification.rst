@@ -134,8 +134,9 @@ Reference model
   (abort wins a tie), ABORTED, DEADLINE, WINDOW, STATE and SENT at the
   deadline, late fields with the newest byte winning, the 11-entry overlay
   for beats 16 and up (a field for such a beat that has not arrived takes
-  an entry until the order ends, and one that finds all 11 taken is
-  ignored), and every ignored strobe counted as a LATE_STROBE exception;
+  an entry until the cycle its payload beat is accepted, and one that
+  finds all 11 taken is ignored), and every ignored strobe counted as a
+  LATE_STROBE exception;
 * the retransmission buffer: segments of ceil(len/256) pages per session,
   the 64-page cap, the 1,024-page pool and reclaim on cumulative ACK, with
   every committed byte of the connection kept by its SEQ;
@@ -239,9 +240,10 @@ checksum example, an RFC 1624 incremental update, a handshake, in-order,
 out-of-order and overlapping data, PAWS, RST and SYN challenges, order
 results, page accounting across a sequence wrap, duplicate and partial
 ACKs, a window shrink, the FIN on the window edge, the old-ACK bound,
-readiness per type, simultaneous open, the full overlay, the last
-payload beat and a late-field fold on the deadline edges, the repeated FIN
-of TIME-WAIT and the window update from an ACK below SND.UNA).
+readiness per type, simultaneous open, the full overlay and the entries it
+gives back, the last payload beat and a late-field fold on the deadline
+edges, the repeated FIN of TIME-WAIT and the window update from an ACK
+below SND.UNA).
 
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -280,9 +282,6 @@ Assumptions where the specification is open
 * The specification gives no reclaim latency, so the end-of-check
   comparison of FREE_PAGES with the model polls for up to 2,000 cycles
   before it fails. An ACK can enter while the readback command runs.
-* A late field for beat 16 or later keeps its overlay entry until the
-  order ends. The 11-entry limit is only tested with every field on its
-  own beat.
 * PAWS is not applied to a RST, as in the pseudo-code of RFC 7323
   appendix D, so an exact RST with an old TSval closes the session
   (``paws_edges``).
@@ -615,6 +614,15 @@ the testbench still fails it on the simulator's error count.
        must all land, and the same on beats 16 to 24 of a 200-byte
        message, whose last beat is 24. Every frame must carry the model's
        bytes.
+   * - ``overlay_shared``
+     - A 240-byte message, its payload one beat a cycle from t. Twelve
+       fields over nine beats from 16 on must all land, the newest byte
+       winning. With beats 16 to 26 holding all 11 entries from t to t+10,
+       a field for beat 28 in t+16, when beat 16 is accepted, must be
+       ignored with a LATE_STROBE record, and one in t+17 must take the
+       freed entry and reach the wire. Each case runs at three MAC pacing
+       phases, and every frame must carry the model's bytes and a good
+       checksum.
    * - ``syn_challenge``
      - A SYN at RCV.NXT and one inside the window must each draw one
        challenge ACK, count as SYN_CHALLENGE and leave the session
