@@ -314,7 +314,8 @@ the newest byte winning, so twelve fields over nine beats all fit. An
 entry is given back in the cycle its payload beat is accepted, and a field
 for another beat can take it from the next cycle on. A field for another
 beat that finds every entry taken is ignored the same way.
-Late bytes past the message length are dropped. No field sent by t+10 is
+Late bytes past the message length are dropped, and a field whose bytes
+all lie past it is dropped whatever its beat, with no record. No field sent by t+10 is
 refused, because beat 16 cannot arrive before t+16.
 
 Deadline
