@@ -549,7 +549,7 @@ static void tail_field() {
 
 // Fields taken in r-1 or with the commit in r on a 300-byte message (38 beats). Only a fold of
 // an arrived beat below 16 is too late. A received beat from 16 on is reported, and a beat past
-// the message is dropped without a record.
+// the message, or the bytes past its end in beat 37, are dropped without a record.
 static void late_fields_at_commit() {
   Fixture x;
   x.establish(60000);
@@ -572,6 +572,9 @@ static void late_fields_at_commit() {
       OrderOutcome past = x.engine.resolve(o, r, false);
       CHECK(past.result == kSent && past.late_exceptions == 0 && past.late_records.empty());
     }
+    o.late = {{(uint64_t)cycle, 37, 0xf0, 0}};
+    OrderOutcome tail = x.engine.resolve(o, r, false);
+    CHECK(tail.result == kSent && tail.late_exceptions == 0 && tail.late_records.empty());
     o.late = {{(uint64_t)cycle, 15, 0x01, 0}};
     CHECK(x.engine.resolve(o, r, false).result == kDeadline);
   }

@@ -848,14 +848,21 @@ bool beat_arrived(const OrderRecord& order, int beat, uint64_t cycle) {
   return beat < order.payload_beats && order.start_cycle + (uint64_t)beat < cycle;
 }
 
+// A field with no byte inside the message is dropped whatever its beat, so it is neither folded,
+// nor held in the overlay, nor reported
+static bool inside_message(const OrderRecord::Late& late, uint32_t length) {
+  for (int i = 0; i < 8; i++)
+    if ((late.mask >> i & 1) && (uint32_t)late.beat * 8 + (uint32_t)i < length) return true;
+  return false;
+}
+
 // A field for a beat of 16 or more that has not arrived takes that beat's overlay entry, or
 // shares it when the beat holds one already. An entry is given back in the cycle its payload
 // beat is taken and is free for another beat from the next cycle on. A field for a new beat
-// that finds all entries taken is ignored like a late strobe. Fields past the message are
-// dropped and take no entry.
+// that finds all entries taken is ignored like a late strobe. Fields wholly past the message
+// are dropped and take no entry.
 std::vector<bool> overlay_refused(const OrderRecord& order, size_t length, uint64_t until_cycle) {
   std::vector<bool> refused(order.late.size(), false);
-  int beats = (int)((length + 7) / 8);
   std::vector<int> held;
   std::vector<size_t> by_cycle(order.late.size());
   for (size_t i = 0; i < by_cycle.size(); i++) by_cycle[i] = i;
@@ -863,7 +870,7 @@ std::vector<bool> overlay_refused(const OrderRecord& order, size_t length, uint6
                    [&](size_t a, size_t b) { return order.late[a].cycle < order.late[b].cycle; });
   for (size_t i : by_cycle) {
     const OrderRecord::Late& late = order.late[i];
-    if (late.cycle > until_cycle || late.beat < kFlopBeats || late.beat >= beats) continue;
+    if (late.cycle > until_cycle || late.beat < kFlopBeats || !inside_message(late, (uint32_t)length)) continue;
     if (beat_arrived(order, late.beat, late.cycle)) continue;
 
     // Entries whose beat was taken before this cycle
@@ -878,13 +885,6 @@ std::vector<bool> overlay_refused(const OrderRecord& order, size_t length, uint6
       held.push_back(late.beat);
   }
   return refused;
-}
-
-// Only a field with a byte inside the message is folded. The others are dropped.
-static bool inside_message(const OrderRecord::Late& late, uint32_t length) {
-  for (int i = 0; i < 8; i++)
-    if ((late.mask >> i & 1) && (uint32_t)late.beat * 8 + (uint32_t)i < length) return true;
-  return false;
 }
 
 Bytes apply_late_fields(const OrderRecord& order, size_t length, uint64_t until_cycle,
@@ -1005,8 +1005,7 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
   for (size_t i = 0; i < order.late.size(); i++) {
     const OrderRecord::Late& late = order.late[i];
     bool too_late = (int64_t)late.cycle > decided;
-    // A beat past the message is never received, so its field is dropped without a record
-    bool beat_gone = late.beat >= kFlopBeats && late.beat < beats && (int64_t)late.cycle <= decided &&
+    bool beat_gone = late.beat >= kFlopBeats && inside_message(late, length) && (int64_t)late.cycle <= decided &&
                      beat_arrived(order, late.beat, late.cycle);
     if (beat_gone) out.late_exceptions++;
     if (too_late || beat_gone || refused[i])
