@@ -392,6 +392,15 @@ the testbench still fails it on the simulator's error count.
      - Late fields at t to t+10, sometimes two on one beat in adjacent
        cycles, against all 32 pacing phases (352 orders). Every frame must
        leave good with the model's bytes and a correct checksum.
+   * - ``late_commit_edges``
+     - Messages of 60 to 300 bytes at every pacing phase, the payload in by
+       r-2 and the commit in r, with one late field in r or in r-1. A field
+       for a received beat from 16 on gives SENT and a LATE_STROBE record.
+       One for a beat past the message, or for the bytes past the end of a
+       partial last beat, gives SENT and no record. One for an arrived beat
+       below 16 with bytes inside the message is still being folded and
+       gives DEADLINE with a poisoned frame. Results, frames and records are
+       checked against the rule and the model.
    * - ``line_rate_orders``
      - The MAC is ready in every cycle, so beat 5 is taken at t+7. Every
        type with commits from t+2 to t+8 and some late fields. The 8 and

@@ -171,11 +171,164 @@ static void late_sweep(Bench& bench) {
   bench.finish();
 }
 
+// One late field in r-1 or with the commit in r, on messages of 8 to 38 beats at every pacing
+// phase. Only a folded field (an arrived beat below 16 with bytes inside the message) is too
+// late. A field for a received beat from 16 on is ignored and reported, and one whose bytes all
+// lie past the message is dropped without a record, whatever its beat.
+static void late_commit_edges(Bench& bench) {
+  const uint16_t long_types[kOrderTypes] = {160, 203, 256, 300};
+  const uint16_t short_types[kOrderTypes] = {60, 84, 100, 124};
+  // Session 0 takes the long types and session 1 the short ones
+  auto start = [&] {
+    bring_up(bench, {0, 1}, [&](int s, SessionSetup& setup) {
+      for (int t = 0; t < kOrderTypes; t++) setup.engine.msg_len[t] = s == 0 ? long_types[t] : short_types[t];
+    });
+  };
+  start();
+
+  // kTail is the last beat of a message that ends inside it, with only the bytes past the end,
+  // which is not a fold
+  enum Target { kReceived, kPast, kTail, kFolded };
+  struct Case {
+    const char* name;
+    Target target;
+    int late;  // offset from r
+    int expect;
+  };
+  const Case cases[] = {
+      {"received beat from 16 with the commit in r", kReceived, 0, kSent},
+      {"beat past the message with the commit in r", kPast, 0, kSent},
+      {"bytes past the end of the last beat with the commit in r", kTail, 0, kSent},
+      {"folded beat below 16 with the commit in r", kFolded, 0, kDeadline},
+      {"received beat from 16 in r-1", kReceived, -1, kSent},
+      {"beat past the message in r-1", kPast, -1, kSent},
+      {"bytes past the end of the last beat in r-1", kTail, -1, kSent},
+      {"folded beat below 16 in r-1", kFolded, -1, kDeadline},
+  };
+
+  auto records = [&](size_t from, int code, int s) {
+    int n = 0;
+    for (size_t i = from; i < bench.host.exceptions.size(); i++)
+      n += bench.host.exceptions[i].code() == code && bench.host.exceptions[i].session() == s;
+    return n;
+  };
+
+  int counts[7] = {};
+  std::map<std::string, std::pair<int, int>> tally;
+  std::map<std::string, std::string> first_failure;
+  for (int s = 0; s < 2; s++) {
+    const uint16_t* lengths = s == 0 ? long_types : short_types;
+    for (int phase = 0; phase < 32; phase++) {
+      bench.mac_tx.phase = phase;
+      for (int type = 0; type < kOrderTypes; type++)
+        for (const Case& c : cases) {
+          int beats = (lengths[type] + 7) / 8;
+          int tail = lengths[type] % 8;
+          if (c.target == kReceived && beats <= kFlopBeats) continue;
+          if (c.target == kTail && tail == 0) continue;
+          tally[c.name].second++;
+
+          // A failed case leaves the model and the engine apart, so the next one starts afresh
+          int errors = bench.errors;
+          char what[200];
+          std::string seen = "no result";
+          auto resync = [&] {
+            if (bench.errors == errors) return;
+            if (!tally[c.name].first++) first_failure[c.name] = std::string(what) + ": " + seen;
+            start();
+            bench.mac_tx.phase = phase;
+          };
+
+          // Launched in t, or in t + B - 11 past 11 beats, with beat 0 out two cycles later
+          uint64_t t = bench.cycle;
+          uint64_t r = beat5_cycle(bench, t + (uint64_t)std::max(2, beats - 9));
+          int d = (int)(r - t);
+
+          Strategy::Order order = make_order(bench, s, type, d);
+          Strategy::Late late;
+          late.offset = d + c.late;
+          late.mask = (uint8_t)(bench.rng() | 1);
+          late.data = ((uint64_t)bench.rng() << 32) | bench.rng();
+          if (c.target == kReceived) late.beat = kFlopBeats + (int)(bench.rng() % (uint32_t)(beats - kFlopBeats));
+          if (c.target == kPast)
+            late.beat = phase % 4 == 0 ? beats : beats + (int)(bench.rng() % (uint32_t)(128 - beats));
+          if (c.target == kTail) {
+            late.beat = beats - 1;
+            late.mask = (uint8_t)((0xff << tail) & (bench.rng() | 0x80));
+          }
+          if (c.target == kFolded) late.beat = (int)(bench.rng() % (uint32_t)std::min(beats, kFlopBeats));
+          order.late.push_back(late);
+          snprintf(what, sizeof what, "phase %d, %u bytes, %s (beat %d mask 0x%02x, t %llu, r %llu)", phase,
+                   lengths[type], c.name, late.beat, late.mask, (unsigned long long)t, (unsigned long long)r);
+          if (t + (uint64_t)beats - 1 > r - 2) bench.fail("%s: last payload beat after r-2", what);
+
+          size_t exceptions = bench.host.exceptions.size();
+          uint64_t cut = bench.mac_tx.aborted_frames;
+          int data_frames = bench.peer.session(s).data_frames;
+          const Bench::PendingOrder& o = run_order(bench, order, 40);
+          if (o.run.start_cycle != t || o.beat5_cycle != (int64_t)r) {
+            bench.fail("%s: start in %llu and beat 5 in %lld, the case was built for %llu and %llu", what,
+                       (unsigned long long)o.run.start_cycle, (long long)o.beat5_cycle, (unsigned long long)t,
+                       (unsigned long long)r);
+            resync();
+            continue;
+          }
+          if (o.run.late_cycles.size() != 1 || o.run.late_cycles[0].first != r + (uint64_t)c.late ||
+              o.run.commit_cycles.size() != 1 || o.run.commit_cycles[0] != r)
+            bench.fail("%s: field or commit not driven in the cycle the case needs", what);
+
+          // The rule first, then the ports
+          if (o.predicted.result != c.expect)
+            bench.fail("%s: model predicts %s, the deadline rule gives %s", what, result_name(o.predicted.result),
+                       result_name(c.expect));
+          if (c.expect == kSent && o.predicted.payload != order.payload)
+            bench.fail("%s: model applied an ignored or dropped field to the payload", what);
+          counts[o.predicted.result]++;
+          if (!o.result_seen) {
+            resync();
+            continue;
+          }
+          int code = bench.strategy.results.back().code;
+          if (code != c.expect)
+            bench.fail("%s: result %s, expected %s", what, result_name(code), result_name(c.expect));
+          int poisoned = (int)(bench.mac_tx.aborted_frames - cut);
+          int delivered = bench.peer.session(s).data_frames - data_frames;
+          if (c.expect == kSent && (poisoned != 0 || delivered != 1))
+            bench.fail("%s: %d frames poisoned and %d delivered, expected one good frame", what, poisoned, delivered);
+          if (c.expect == kDeadline && (poisoned != 1 || delivered != 0))
+            bench.fail("%s: %d frames poisoned and %d delivered, expected the frame poisoned", what, poisoned,
+                       delivered);
+          int late_records = records(exceptions, reg::kExcLateStrobe, s);
+          int deadline_records = records(exceptions, reg::kExcDeadline, s);
+          seen = std::string(result_name(code)) + (poisoned ? ", poisoned, " : ", good, ") +
+                 std::to_string(late_records) + " LATE_STROBE and " + std::to_string(deadline_records) +
+                 " DEADLINE records";
+          int late_expected = c.target == kReceived ? 1 : 0;
+          int deadline_expected = c.expect == kDeadline ? 1 : 0;
+          if (late_records != late_expected || deadline_records != deadline_expected)
+            bench.fail("%s: %d LATE_STROBE and %d DEADLINE records, expected %d and %d", what, late_records,
+                       deadline_records, late_expected, deadline_expected);
+          resync();
+        }
+    }
+    bench.mac_tx.phase = 0;
+    bench.settle(200);
+    bench.check_session(s, "after the sweep");
+  }
+  printf("late commit edges: %d SENT, %d DEADLINE\n", counts[kSent], counts[kDeadline]);
+  for (auto& [name, n] : tally)
+    if (n.first)
+      printf("late commit edges: %s failed in %d of %d orders, first %s\n", name.c_str(), n.first, n.second,
+             first_failure[name].c_str());
+  bench.finish();
+}
+
 namespace {
 struct Register {
   Register() {
     register_test("order_results", order_results);
     register_test("late_sweep", late_sweep);
+    register_test("late_commit_edges", late_commit_edges);
   }
 } registration;
 }  // namespace
