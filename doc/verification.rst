@@ -432,6 +432,23 @@ the testbench still fails it on the simulator's error count.
        16-cycle figure. A PREFETCH that gave way to a retransmission is
        read again, so the third case must meet it. The second case misses
        it and is listed as a known failure.
+   * - ``fast_cuts_rto``
+     - At 10 Gb/s, session 0 gets its third duplicate ACK while session
+       1's RTO retransmission of 1,024 bytes has 8 to 12 beats on the wire.
+       The RTO frame must be cut, the fast retransmission must leave within
+       the 16-cycle figure, and the RTO retransmission must follow whole.
+   * - ``fast_behind_held``
+     - The MAC holds tready low while session 2's duplicate ACK presents
+       beat 0, session 1's RTO expires and session 0's third duplicate ACK
+       comes in. Once the MAC takes beats again, the fast retransmission
+       must leave before the RTO retransmission, and no control frame may
+       start while it waits. Control rounds without the third duplicate
+       ACK check that the RTO retransmission cuts the ACK and leaves first.
+   * - ``fast_dupack_mix``
+     - With the MAC taking every beat, duplicate ACKs come in the order 0,
+       0, 1, 1, 0 with 2 to 12 idle cycles between frames. Session 0's fast
+       retransmission must meet the 16-cycle figure, as it does with
+       session 0 alone and the same gaps.
    * - ``reset_traffic``
      - Reset during delivery (one bad status beat), during a
        MAC receive frame, during an order frame and its payload packet, and
