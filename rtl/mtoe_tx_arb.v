@@ -5,7 +5,8 @@
 // robin. Retransmissions read their segment descriptor from the buffer
 // first, and a PREFETCH reads it ahead so that the FAST request can go out
 // in its own cycle. We offer the frame engine a retransmission before a
-// control frame and mark it as allowed to cut a control frame in flight.
+// control frame and mark it as allowed to cut a control frame in flight, and
+// while a FAST waits for its read no control frame is offered at all.
 // Orders go to the frame engine directly and always win.
 `include "mtoe_defs.vh"
 
@@ -301,7 +302,11 @@ module mtoe_tx_arb #(
     endcase
   end
 
-  wire ctl_offer = cand_valid_reg && (c_kind != `MTOE_CTL_NONE);
+  // A waiting FAST keeps control frames back, so none is granted ahead of it
+  // while its descriptor is read
+  wire fast_now = rtx_valid && (rtx_kind == `MTOE_RTX_FAST);
+  wire fast_wait = (|fast_pend_reg) || fast_now;
+  wire ctl_offer = cand_valid_reg && (c_kind != `MTOE_CTL_NONE) && !fast_wait;
 
   // Buffer reader
   reg [RD_W-1:0] rd_state_reg;
@@ -312,7 +317,6 @@ module mtoe_tx_arb #(
   reg [`MTOE_CSUM_W-1:0] d_sum_reg;
   reg [`MTOE_TYPE_W-1:0] d_type_reg;
 
-  wire fast_now = rtx_valid && (rtx_kind == `MTOE_RTX_FAST);
   wire rto_now = rtx_valid && (rtx_kind == `MTOE_RTX_RTO);
   wire pref_now = rtx_valid && (rtx_kind == `MTOE_RTX_PREFETCH);
   wire [SESSION_W-1:0] rs = rd_session_reg;
@@ -324,12 +328,13 @@ module mtoe_tx_arb #(
   wire [SESSION_W-1:0] una_session;
   wire [`MTOE_SEQ_W-1:0] una_now = tcp_snd_una[una_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
   wire stale = (una_now != rd_una_reg);
-  wire newer_pref = pref_valid_reg && (pref_session_reg != rs);
   wire holding = (rd_state_reg == RD_HOLD);
   wire unused_pref = holding && !want_fast && !want_rto;
   wire pref_yield = unused_pref && (other_fast || other_rto) && !stale && !closed[rs];
+  // A held PREFETCH stays for a newer PREFETCH of another session, which
+  // waits in the queue until the reader is free
   wire rd_release = holding && (stale || closed[rs] || (other_fast && !want_fast) ||
-      (unused_pref && (other_rto || newer_pref)));
+      (unused_pref && other_rto));
   wire rtx_offer = holding && !rd_release && (want_fast || want_rto);
 
   wire [SESSIONS-1:0] fast_pick_bits = fast_pend_reg;
@@ -341,7 +346,8 @@ module mtoe_tx_arb #(
   ) : pref_session_reg;
   wire rd_start = (rd_state_reg == RD_IDLE) && ((|fast_pick_bits) || (|rto_pick_bits) ||
       pref_valid_reg);
-  wire rd_start_pref = rd_start && !(|fast_pick_bits) && !(|rto_pick_bits);
+  wire pref_covered = pref_valid_reg && (fast_pend_reg[pref_session_reg] ||
+      rto_pend_reg[pref_session_reg] || ((fast_now || rto_now) && rtx_session == pref_session_reg));
 
   // One SND.UNA read serves the start of a read and the stale check of a
   // held descriptor
@@ -579,14 +585,16 @@ module mtoe_tx_arb #(
       rd_state_reg   <= RD_IDLE;
       pref_valid_reg <= 1'b0;
     end else begin
-      // A prefetch that gave the reader to another session is read again
+      // A prefetch that gave the reader to another session is read again. It
+      // may take the queue from a prefetch whose session has a FAST or RTO
+      // of its own waiting, because that one is read anyway.
       if (pref_now) begin
         pref_valid_reg   <= 1'b1;
         pref_session_reg <= rtx_session;
-      end else if (pref_yield && !pref_valid_reg) begin
+      end else if (pref_yield && (!pref_valid_reg || pref_covered)) begin
         pref_valid_reg   <= 1'b1;
         pref_session_reg <= rs;
-      end else if (rd_start_pref) begin
+      end else if (rd_start && (next_rd_session == pref_session_reg)) begin
         pref_valid_reg <= 1'b0;
       end
 

@@ -980,6 +980,137 @@ module tb;
     m_ip_id[r]++;
   endtask
 
+  // A fast retransmission that leaves within 2 cycles of its request
+  task automatic fast_prompt(int r, string what);
+    bytes_t exp_r;
+    Frame   fr;
+    longint t0;
+    exp_r = expect_rtx(r);
+    t0 = cycle;
+    rtx(r, `MTOE_RTX_FAST);
+    get_frame(fr);
+    compare(fr, exp_r, what);
+    if (fr.first_cycle > t0 + 2) begin
+      error($sformatf("%s: first beat %0d cycles after the request", what, fr.first_cycle - t0));
+    end
+    m_ip_id[r]++;
+  endtask
+
+  // A held PREFETCH stays when another session prefetches, and the newer
+  // one is read once the first session's frame has ended, so both FAST
+  // requests leave at once
+  task automatic prefetch_kept(int r, int q, string what);
+    int reads_before;
+    @(negedge clk);
+    reads_before = reads;
+    rtx(r, `MTOE_RTX_PREFETCH);
+    tick(12);
+    rtx(q, `MTOE_RTX_PREFETCH);
+    tick(12);
+    fast_prompt(r, {what, " first session"});
+    tick(12);
+    if (reads != reads_before + 2) begin
+      error($sformatf("%s: %0d buffer reads, expected 2", what, reads - reads_before));
+    end
+    fast_prompt(q, {what, " second session"});
+  endtask
+
+  // A held PREFETCH that gives way to another session's FAST is read again
+  // after that frame, also when the newer PREFETCH sat in the queue
+  task automatic prefetch_requeued(int r, int q, string what);
+    bytes_t exp_q;
+    Frame   fq;
+    @(negedge clk);
+    rtx(r, `MTOE_RTX_PREFETCH);
+    tick(12);
+    rtx(q, `MTOE_RTX_PREFETCH);
+    tick(4);
+    exp_q = expect_rtx(q);
+    rtx(q, `MTOE_RTX_FAST);
+    get_frame(fq);
+    compare(fq, exp_q, {what, " second session"});
+    m_ip_id[q]++;
+    tick(12);
+    fast_prompt(r, {what, " first session"});
+  endtask
+
+  // A FAST whose descriptor is still being read goes before a control
+  // request made in the same cycle, so the control frame is neither granted
+  // ahead of it nor cut by it
+  task automatic fast_before_ctl(int a, int r, string what);
+    bytes_t exp_a;
+    bytes_t exp_r;
+    Frame   fa;
+    Frame   fr;
+    exp_a = expect_ctl(a, `MTOE_CTL_ACK, 0);
+    exp_r = expect_rtx(r);
+    @(negedge clk);
+    ctl_valid   = 1;
+    ctl_session = SESSION_W'(a);
+    ctl_kind    = `MTOE_CTL_ACK;
+    rtx(r, `MTOE_RTX_FAST);
+    ctl_valid = 0;
+    get_frame(fr);
+    compare(fr, exp_r, {what, " retransmission"});
+    m_ip_id[r]++;
+    get_frame(fa);
+    compare(fa, exp_a, {what, " control frame"});
+    apply_ctl(a, `MTOE_CTL_ACK);
+  endtask
+
+  // The MAC holds tready low. A duplicate ACK of session c is presented,
+  // an RTO retransmission of session b cuts it, and then session a asks for
+  // a fast retransmission with nothing prefetched. Once the MAC takes beats
+  // again the fast retransmission leaves before the duplicate ACK is sent
+  // again, whether or not it cuts b's frame.
+  task automatic fast_behind_rto(int c, int b, int a, string what);
+    bytes_t exp_c;
+    bytes_t exp_b;
+    bytes_t exp_a;
+    Frame   f;
+    longint begun;
+    mac_mode = MODE_HOLD;
+    exp_c = expect_ctl(c, `MTOE_CTL_DUPACK, 0);
+    ctl(c, `MTOE_CTL_DUPACK);
+    while (!tvalid) @(negedge clk);
+    exp_b = expect_rtx(b);
+    rtx(b, `MTOE_RTX_RTO);
+    begun = cycle;
+    while (!(fs_valid && fs_ready && fs_kind == `MTOE_STX_RTX_RTO && fs_session == b)) begin
+      @(negedge clk);
+      if (cycle - begun > 100) begin
+        error({what, ": RTO retransmission never granted"});
+        return;
+      end
+    end
+    tick(3);
+    exp_a = expect_rtx(a);
+    rtx(a, `MTOE_RTX_FAST);
+    tick(30);
+    mac_mode = MODE_FULL;
+    get_frame(f);
+    compare_cut(f, exp_c, {what, " cut duplicate ACK"});
+    get_frame(f);
+    if (f.user) begin
+      compare_cut(f, exp_b, {what, " cut RTO retransmission"});
+      get_frame(f);
+      compare(f, exp_a, {what, " fast retransmission"});
+      m_ip_id[a]++;
+      get_frame(f);
+      compare(f, exp_b, {what, " RTO retransmission again"});
+      m_ip_id[b]++;
+    end else begin
+      compare(f, exp_b, {what, " RTO retransmission"});
+      m_ip_id[b]++;
+      get_frame(f);
+      compare(f, exp_a, {what, " fast retransmission"});
+      m_ip_id[a]++;
+    end
+    get_frame(f);
+    compare(f, exp_c, {what, " duplicate ACK again"});
+    apply_ctl(c, `MTOE_CTL_DUPACK);
+  endtask
+
   // A session that closes drops every request but the owed RST, whether it
   // closes before the grant, in the cycle of the request or while the
   // requests wait behind an order frame
@@ -1932,7 +2063,11 @@ module tb;
       cut_once(0, 1, $sformatf("m%0d cut once", mode));
       cut_once(3, 2, $sformatf("m%0d cut once 2", mode));
       fast_behind_order(1, 2, $sformatf("m%0d fast behind order", mode));
+      prefetch_kept(1, 2, $sformatf("m%0d prefetch kept", mode));
+      prefetch_requeued(3, 0, $sformatf("m%0d prefetch read again", mode));
+      fast_before_ctl(0, 1, $sformatf("m%0d fast before a control frame", mode));
     end
+    fast_behind_rto(2, 3, 1, "fast behind a cutting RTO retransmission");
 
     wait fork;
     connect(5);
