@@ -25,19 +25,19 @@ module mtoe_tx_arb_chk #(
     input logic                   rr_desc_valid,
     input logic                   rr_desc_found,
 
-    input logic                   fs_valid,
-    input logic                   fs_ready,
-    input logic [  SESSION_W-1:0] fs_session,
-    input logic [`MTOE_STX_W-1:0] fs_kind,
-    input logic [`MTOE_SEQ_W-1:0] fs_seq,
-    input logic [ `MTOE_SLOT_W-1:0] fs_slot,
-    input logic                   fs_cuttable,
-    input logic                   fs_rr_release,
-    input logic                   fs_end_valid,
-    input logic [  SESSION_W-1:0] fs_end_session,
-    input logic [`MTOE_STX_W-1:0] fs_end_kind,
-    input logic                   fs_end_cut,
-    input logic                   fs_end_sent,
+    input logic                    fs_valid,
+    input logic                    fs_ready,
+    input logic [   SESSION_W-1:0] fs_session,
+    input logic [ `MTOE_STX_W-1:0] fs_kind,
+    input logic [ `MTOE_SEQ_W-1:0] fs_seq,
+    input logic [`MTOE_SLOT_W-1:0] fs_slot,
+    input logic                    fs_cuttable,
+    input logic                    fs_rr_release,
+    input logic                    fs_end_valid,
+    input logic [   SESSION_W-1:0] fs_end_session,
+    input logic [ `MTOE_STX_W-1:0] fs_end_kind,
+    input logic                    fs_end_cut,
+    input logic                    fs_end_sent,
 
     input logic arb_hold,
     input logic [WAIT_W-1:0] wait_count,
@@ -46,7 +46,13 @@ module mtoe_tx_arb_chk #(
 
     input logic [              SESSIONS-1:0] tmpl_ready,
     input logic [              SESSIONS-1:0] tmpl_building,
-    input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state
+    input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
+
+    input logic                 rd_unused_pref,
+    input logic                 rd_stale,
+    input logic [SESSION_W-1:0] rd_session,
+    input logic                 pref_valid,
+    input logic [ SESSIONS-1:0] rto_pend
 );
 
   default clocking cb @(posedge clk);
@@ -300,6 +306,49 @@ module mtoe_tx_arb_chk #(
   a_wait_orders_ignored :
   assert property (wait_count != 0 && waiting && !(fs_valid && fs_ready) &&
                    !(fs_end_valid && fs_end_cut && !fs_end_sent) |=> wait_count != 0);
+
+  // Every FAST request waiting, as seen at the ports. A grant of its session
+  // as FAST ends it, and so do a read that finds nothing and a close. A cut
+  // or withdrawn FAST frame puts it back.
+  logic [SESSIONS-1:0] fast_owed;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fast_owed <= '0;
+    end else begin
+      logic [SESSIONS-1:0] owed;
+      owed = fast_owed;
+      if (fs_end_valid && fs_end_cut && fs_end_kind == `MTOE_STX_RTX_FAST) begin
+        owed[fs_end_session] = 1'b1;
+      end
+      if (rtx_valid && rtx_kind == `MTOE_RTX_FAST) owed[rtx_session] = 1'b1;
+      if (frame_grant && fs_kind == `MTOE_STX_RTX_FAST) owed[fs_session] = 1'b0;
+      if (rr_desc_valid && !rr_desc_found) owed[read_session] = 1'b0;
+      fast_owed <= owed & ~closed;
+    end
+  end
+
+  // Nothing of a lower class is granted while a FAST waits, from the cycle
+  // of its request on
+  wire fast_now = rtx_valid && rtx_kind == `MTOE_RTX_FAST && !closed[rtx_session];
+  a_fast_before_lower :
+  assert property (frame_grant && ((fast_owed & ~closed) != '0 || fast_now) |->
+                   fs_kind == `MTOE_STX_RTX_FAST);
+
+  // A held PREFETCH with no request behind it keeps the reader until a FAST
+  // or RTO of another session needs it, SND.UNA moves or the session closes.
+  // A newer PREFETCH only waits in the queue.
+  wire [SESSIONS-1:0] rd_bit = 1 << rd_session;
+  wire other_request = (fast_owed & ~rd_bit) != '0 || (fast_now && rtx_session != rd_session) ||
+      (rto_pend & ~rd_bit) != '0;
+  a_pref_kept :
+  assert property (rd_unused_pref && fs_rr_release |->
+                   rd_stale || closed[rd_session] || other_request);
+
+  // A PREFETCH that gives way to another session's request is queued
+  a_pref_queued :
+  assert property (rd_unused_pref && fs_rr_release && !rd_stale && !closed[rd_session] |=>
+                   pref_valid);
+
 endmodule
 
 bind mtoe_tx_arb mtoe_tx_arb_chk #(
@@ -342,5 +391,10 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .rst_owed      (rst_owed),
     .tmpl_ready    (tmpl_ready),
     .tmpl_building (tmpl_building),
-    .tcp_state     (tcp_state)
+    .tcp_state     (tcp_state),
+    .rd_unused_pref(unused_pref),
+    .rd_stale      (stale),
+    .rd_session    (rd_session_reg),
+    .pref_valid    (pref_valid_reg),
+    .rto_pend      (rto_pend_reg)
 );
