@@ -377,6 +377,7 @@ module mtoe_top #(
   wire                               fs_cut;
   wire                               fs_cuttable;
   wire                               fs_rr_release;
+  wire                               fs_abort;
   wire                               fs_end_valid;
   wire [              SESSION_W-1:0] fs_end_session;
   wire [            `MTOE_STX_W-1:0] fs_end_kind;
@@ -1040,6 +1041,7 @@ module mtoe_top #(
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
+      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -1097,6 +1099,7 @@ module mtoe_top #(
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
+      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),

@@ -6,7 +6,7 @@
 // first, and a PREFETCH reads it ahead so that the FAST request can go out
 // in its own cycle. We offer the frame engine a retransmission before a
 // control frame and mark it as allowed to cut a control frame in flight, and
-// while a FAST waits for its read no control frame is offered at all.
+// while a retransmission waits for its read no control frame is offered.
 // Orders go to the frame engine directly and always win.
 `include "mtoe_defs.vh"
 
@@ -66,6 +66,7 @@ module mtoe_tx_arb #(
     output wire                     fs_cut,
     output wire                     fs_cuttable,
     output wire                     fs_rr_release,
+    output wire                     fs_abort,
     input  wire                     fs_end_valid,
     input  wire [    SESSION_W-1:0] fs_end_session,
     input  wire [  `MTOE_STX_W-1:0] fs_end_kind,
@@ -302,11 +303,12 @@ module mtoe_tx_arb #(
     endcase
   end
 
-  // A waiting FAST keeps control frames back, so none is granted ahead of it
-  // while its descriptor is read
+  // A waiting retransmission keeps control frames back, so none is granted
+  // ahead of it while its descriptor is read
   wire fast_now = rtx_valid && (rtx_kind == `MTOE_RTX_FAST);
-  wire fast_wait = (|fast_pend_reg) || fast_now;
-  wire ctl_offer = cand_valid_reg && (c_kind != `MTOE_CTL_NONE) && !fast_wait;
+  wire rto_now = rtx_valid && (rtx_kind == `MTOE_RTX_RTO);
+  wire rtx_wait = (|fast_pend_reg) || (|rto_pend_reg) || fast_now || rto_now;
+  wire ctl_offer = cand_valid_reg && (c_kind != `MTOE_CTL_NONE) && !rtx_wait;
 
   // Buffer reader
   reg [RD_W-1:0] rd_state_reg;
@@ -317,7 +319,6 @@ module mtoe_tx_arb #(
   reg [`MTOE_CSUM_W-1:0] d_sum_reg;
   reg [`MTOE_TYPE_W-1:0] d_type_reg;
 
-  wire rto_now = rtx_valid && (rtx_kind == `MTOE_RTX_RTO);
   wire pref_now = rtx_valid && (rtx_kind == `MTOE_RTX_PREFETCH);
   wire [SESSION_W-1:0] rs = rd_session_reg;
   wire [SESSIONS-1:0] rd_onehot = {{(SESSIONS - 1) {1'b0}}, 1'b1} << rs;
@@ -420,6 +421,11 @@ module mtoe_tx_arb #(
       inf_rto_reg  <= rto_pend_reg[rs];
     end
   end
+
+  // A FAST of another session cuts the RTO retransmission on the wire, since
+  // its own read has to wait for that frame's pin to drop. The frame engine
+  // cuts only a frame granted cuttable, so cut-once still holds.
+  assign fs_abort = (rd_state_reg == RD_RUN) && !inf_fast_reg && other_fast;
 
   // A RST granted while CLOSED whose session has been opened again by its
   // end belongs to the old connection, so it is neither restored nor counted

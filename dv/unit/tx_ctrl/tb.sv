@@ -126,6 +126,7 @@ module tb;
   logic fs_cut;
   logic fs_cuttable;
   logic fs_rr_release;
+  logic fs_abort;
   logic fs_end_valid;
   logic [SESSION_W-1:0] fs_end_session;
   logic [`MTOE_STX_W-1:0] fs_end_kind;
@@ -268,6 +269,7 @@ module tb;
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
+      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -324,6 +326,7 @@ module tb;
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
+      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),
@@ -1061,8 +1064,8 @@ module tb;
   // The MAC holds tready low. A duplicate ACK of session c is presented,
   // an RTO retransmission of session b cuts it, and then session a asks for
   // a fast retransmission with nothing prefetched. Once the MAC takes beats
-  // again the fast retransmission leaves before the duplicate ACK is sent
-  // again, whether or not it cuts b's frame.
+  // again b's frame is cut on its first beat, and the fast retransmission
+  // leaves before b's frame and the duplicate ACK are sent again.
   task automatic fast_behind_rto(int c, int b, int a, string what);
     bytes_t exp_c;
     bytes_t exp_b;
@@ -1091,24 +1094,61 @@ module tb;
     get_frame(f);
     compare_cut(f, exp_c, {what, " cut duplicate ACK"});
     get_frame(f);
-    if (f.user) begin
-      compare_cut(f, exp_b, {what, " cut RTO retransmission"});
-      get_frame(f);
-      compare(f, exp_a, {what, " fast retransmission"});
-      m_ip_id[a]++;
-      get_frame(f);
-      compare(f, exp_b, {what, " RTO retransmission again"});
-      m_ip_id[b]++;
-    end else begin
-      compare(f, exp_b, {what, " RTO retransmission"});
-      m_ip_id[b]++;
-      get_frame(f);
-      compare(f, exp_a, {what, " fast retransmission"});
-      m_ip_id[a]++;
-    end
+    compare_cut(f, exp_b, {what, " cut RTO retransmission"});
+    if (f.beats != 2) error($sformatf("%s: RTO retransmission cut after %0d beats", what, f.beats));
+    get_frame(f);
+    compare(f, exp_a, {what, " fast retransmission"});
+    m_ip_id[a]++;
+    get_frame(f);
+    compare(f, exp_b, {what, " RTO retransmission again"});
+    m_ip_id[b]++;
     get_frame(f);
     compare(f, exp_c, {what, " duplicate ACK again"});
     apply_ctl(c, `MTOE_CTL_DUPACK);
+  endtask
+
+  // A fast retransmission requested while another session's RTO
+  // retransmission is on the wire cuts that frame on its next beat, and the
+  // RTO retransmission is sent again whole afterwards. The fast frame's
+  // beat 0 comes at most FAST_AFTER_CUT cycles after the cut beat is taken:
+  // the end report and the idle reader (2), the read request (1), the model
+  // buffer's answer (4), the held descriptor and its grant (1), and beat 0
+  // two cycles after the grant.
+  localparam int FAST_AFTER_CUT = 10;
+
+  task automatic fast_cuts_rto(int b, int a, int beats, string what);
+    bytes_t exp_b;
+    bytes_t exp_a;
+    Frame   fb;
+    Frame   fa;
+    int     taken;
+    longint t0;
+    exp_b = expect_rtx(b);
+    @(negedge clk);
+    rtx(b, `MTOE_RTX_RTO);
+    while (!(presented && rx_cur.beats >= beats)) @(negedge clk);
+    taken = rx_cur.beats;
+    exp_a = expect_rtx(a);
+    t0 = cycle;
+    rtx(a, `MTOE_RTX_FAST);
+    get_frame(fb);
+    get_frame(fa);
+    compare_cut(fb, exp_b, {what, " cut RTO retransmission"});
+    if (fb.beats > taken + 2) begin
+      error($sformatf("%s: RTO retransmission cut after %0d beats, %0d taken at the request",
+                      what, fb.beats, taken));
+    end
+    compare(fa, exp_a, {what, " fast retransmission"});
+    m_ip_id[a]++;
+    if (fa.first_cycle > fb.last_cycle + FAST_AFTER_CUT) begin
+      error($sformatf("%s: fast retransmission %0d cycles after the cut beat", what,
+                      fa.first_cycle - fb.last_cycle));
+    end
+    $display("%s: beat 0 %0d cycles after the request, %0d after the cut beat", what,
+             fa.first_cycle - t0, fa.first_cycle - fb.last_cycle);
+    get_frame(fb);
+    compare(fb, exp_b, {what, " RTO retransmission again"});
+    m_ip_id[b]++;
   endtask
 
   // A session that closes drops every request but the owed RST, whether it
@@ -2066,6 +2106,7 @@ module tb;
       prefetch_kept(1, 2, $sformatf("m%0d prefetch kept", mode));
       prefetch_requeued(3, 0, $sformatf("m%0d prefetch read again", mode));
       fast_before_ctl(0, 1, $sformatf("m%0d fast before a control frame", mode));
+      fast_cuts_rto(1, 2, 10, $sformatf("m%0d fast cuts an RTO retransmission", mode));
     end
     fast_behind_rto(2, 3, 1, "fast behind a cutting RTO retransmission");
 

@@ -161,6 +161,7 @@ module tb;
   logic fs_cut;
   logic fs_cuttable;
   logic fs_rr_release;
+  logic fs_abort;
   logic fs_end_valid;
   logic [SESSION_W-1:0] fs_end_session;
   logic [`MTOE_STX_W-1:0] fs_end_kind;
@@ -361,6 +362,7 @@ module tb;
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
+      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -417,6 +419,7 @@ module tb;
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
+      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),
