@@ -33,6 +33,7 @@ module mtoe_tx_arb_chk #(
     input logic [`MTOE_SLOT_W-1:0] fs_slot,
     input logic                    fs_cuttable,
     input logic                    fs_rr_release,
+    input logic                    fs_abort,
     input logic                    fs_end_valid,
     input logic [   SESSION_W-1:0] fs_end_session,
     input logic [ `MTOE_STX_W-1:0] fs_end_kind,
@@ -344,6 +345,11 @@ module mtoe_tx_arb_chk #(
   assert property (rd_unused_pref && fs_rr_release |->
                    rd_stale || closed[rd_session] || other_request);
 
+  // Only a FAST of another session asks for the frame on the wire to be cut
+  a_abort_for_fast :
+  assert property (fs_abort |-> (fast_owed & ~rd_bit) != '0 ||
+                   (fast_now && rtx_session != rd_session));
+
   // A PREFETCH that gives way to another session's request is queued
   a_pref_queued :
   assert property (rd_unused_pref && fs_rr_release && !rd_stale && !closed[rd_session] |=>
@@ -380,6 +386,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_slot       (fs_slot),
     .fs_cuttable   (fs_cuttable),
     .fs_rr_release (fs_rr_release),
+    .fs_abort      (fs_abort),
     .fs_end_valid  (fs_end_valid),
     .fs_end_session(fs_end_session),
     .fs_end_kind   (fs_end_kind),
