@@ -345,6 +345,30 @@ module mtoe_tx_arb_chk #(
   assert property (rd_unused_pref && fs_rr_release |->
                    rd_stale || closed[rd_session] || other_request);
 
+  // Every RTO request waiting, kept as the FAST ones. A grant of either
+  // retransmission kind for the session ends it.
+  logic [SESSIONS-1:0] rto_owed;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rto_owed <= '0;
+    end else begin
+      logic [SESSIONS-1:0] owed;
+      owed = rto_owed;
+      if (fs_end_valid && fs_end_cut && fs_end_kind == `MTOE_STX_RTX_RTO) begin
+        owed[fs_end_session] = 1'b1;
+      end
+      if (rtx_valid && rtx_kind == `MTOE_RTX_RTO) owed[rtx_session] = 1'b1;
+      if (frame_grant && is_rtx(fs_kind)) owed[fs_session] = 1'b0;
+      if (rr_desc_valid && !rr_desc_found) owed[read_session] = 1'b0;
+      rto_owed <= owed & ~closed;
+    end
+  end
+
+  // No control frame is granted while an RTO waits
+  wire rto_now = rtx_valid && rtx_kind == `MTOE_RTX_RTO && !closed[rtx_session];
+  a_rto_before_control :
+  assert property (frame_grant && ((rto_owed & ~closed) != '0 || rto_now) |-> is_rtx(fs_kind));
+
   // Only a FAST of another session asks for the frame on the wire to be cut
   a_abort_for_fast :
   assert property (fs_abort |-> (fast_owed & ~rd_bit) != '0 ||
