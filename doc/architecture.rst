@@ -990,9 +990,16 @@ Loss recovery
 
 The arbiter fetches the head segment's descriptor and first template beat
 when the second duplicate ACK is accepted, so the retransmission starts
-one cycle after the third. A control frame in flight is cut. Behind a live
-order the count starts at the order's tlast, and the order start is held
-while the fast retransmission waits.
+one cycle after the third. A control frame in flight is cut, and no control
+frame or RTO retransmission is granted while the fast retransmission waits.
+Behind a live order the count starts at the order's tlast, and the order
+start is held while the fast retransmission waits. When two sessions are
+in recovery, the PREFETCH of the one that reached its second duplicate ACK
+first keeps the reader, and the other's waits until the reader is free.
+Another session's RTO retransmission on the wire is cut too, with
+``fs_abort`` because no frame can be launched yet. The buffer holds one
+segment at a time, so the fast retransmission is read only after the cut
+beat has been taken, and it misses the 2-cycle figure in this case.
 
 Held parameter write
 ~~~~~~~~~~~~~~~~~~~~

@@ -256,7 +256,15 @@ whose TCP header is 28 bytes.
 
 The arbiter grants frames in this class order: an order, a fast
 retransmission, an RTO retransmission, then control segments round-robin
-across sessions. A control frame that is cut or withdrawn keeps its
+across sessions. From the cycle a retransmission is requested until it is
+granted, no frame of a lower class is granted, also while its segment is
+still being read from the buffer. The buffer reads one segment at a time
+and holds it until its frame ends, so a fast retransmission requested
+while another session's RTO retransmission is on the wire cuts that frame
+before its own segment is read. Its beat 0 then follows the cut beat
+after the frame end is reported and the segment is read, and the RTO
+retransmission is sent again after it.
+A control frame that is cut or withdrawn keeps its
 session's turn, so the round robin moves past a session only when one of
 its control frames has been sent whole. Control segments carry the RCV.NXT and window current when
 they are sent, so several ACK requests of a session go out as one frame.
@@ -1440,11 +1448,16 @@ without a frame, so every pin is released:
   answered after the close, and a retransmission that was withdrawn and
   read again after its session closed.
 * SND.UNA of the session has moved since the read.
-* The read was a PREFETCH, and a FAST or RTO request of another session or
-  a newer PREFETCH needs the reader. A PREFETCH that gave way to another
-  session's retransmission is read again once the reader is free.
+* The read was a PREFETCH, and a FAST or RTO request of another session
+  needs the reader. A PREFETCH that gave way to another session's
+  retransmission is read again once the reader is free.
 
-One read is in progress at a time.
+One read is in progress at a time. A PREFETCH of another session does
+not take the reader from a held one. It waits and is read once the reader
+is free, for example after the held session's fast retransmission has
+ended. One PREFETCH waits at a time, the newest, except that a PREFETCH
+giving way to another session's retransmission replaces a waiting one
+whose session has a FAST or RTO request of its own.
 
 Inside the transmit path, ``tr_*`` reads the template RAM (data one cycle
 after the address). Every slot other than SYN reads the control template,
@@ -1461,7 +1474,12 @@ write in two cycles. A MAC that takes a beat every cycle can fill the
 queue under a long burst of parameter writes, and then ``prm_ready`` is
 low and the register block holds the write until it is taken.
 
-``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+``fs_*`` passes the next frame from the arbiter to the frame engine.
+``fs_abort`` asks the frame engine to cut the RTO retransmission in flight
+without a new frame, as a launch of a higher class would. The arbiter
+holds it while a fast retransmission of another session waits and that
+frame has not ended, and the frame engine cuts only a frame granted
+cuttable. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 

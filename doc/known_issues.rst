@@ -9,27 +9,9 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. Three rows of ``dv/tests/tests.txt`` are
-expected to fail: two on the fast-retransmission wait, and one because
-its stimulus does not reach the case it measures:
-
-* ``fast_two_sessions`` and ``owed_rst_write_paced`` with seed 1. When a
-  second session's second duplicate ACK comes between a session's second
-  and third, its newer PREFETCH takes the arbiter's buffer read, and the
-  displaced PREFETCH is not read again. The first session's fast
-  retransmission then leaves 22 to 23 cycles after the last beat of its
-  third duplicate ACK instead of the 16 that the testbench allows at the
-  ports (10 cycles without the second session). The loss-recovery target
-  is met for a single session in recovery, and not when two sessions
-  reach their third duplicate ACK this close together. The frame is still
-  correct. Reading a displaced PREFETCH again as soon as the reader is
-  free, or keeping one descriptor per session, would fix it.
-  ``fast_two_sessions`` shows this cause directly. In
-  ``owed_rst_write_paced`` with seed 1 the 23-cycle retransmission
-  follows the same pattern (other sessions' duplicate ACKs between the
-  session's second and third), and its cause is taken to be the same but
-  was not traced inside the engine. Every other check of that test
-  passes, and seed 2 of the same test is a passing row.
+Every unit testbench passes. One row of ``dv/tests/tests.txt`` is
+expected to fail, because its stimulus does not reach the case it
+measures:
 
 * ``rx_latency_held`` with seed 1 tries to measure the first-byte latency
   behind a held-back event. It launches an order on each of 31 sessions
@@ -219,6 +201,24 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
+* The loss-recovery target is missed when the fast retransmission has to
+  cut another session's RTO retransmission. The buffer reads one segment
+  at a time and keeps it pinned until its frame ends, so the arbiter has
+  the RTO frame cut first and reads the fast retransmission's segment only
+  after the cut beat has been taken. In ``dv/unit/tx_ctrl``, whose model
+  buffer answers a read in 4 cycles, beat 0 comes 10 cycles after the cut
+  beat and 11 to 13 cycles after the FAST request, against 2. Meeting the
+  target here needs a second descriptor slot in the buffer with its own
+  pin and the payload stream opened at the grant, as the
+  selective-acknowledgement design plans for its pass slots.
+* One descriptor is held at a time, so of two sessions whose second
+  duplicate ACKs interleave, the one that prefetched first keeps the
+  reader. If the other reaches its third duplicate ACK first, its fast
+  retransmission waits for a read of its own (about 12 cycles, as the
+  displaced PREFETCH cost before it was kept), and the first session's
+  PREFETCH is read again after that frame. ``dv/unit/tx_ctrl`` runs this
+  order and checks only the first session's figure, and no top-level test
+  has it.
 * The fuzz target of 200,000 frames is checked outside CI, by
   ``make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"``. Seeds 1, 2 and 3 each
   pass 200,000 frames on the current RTL. CI runs seeds 1 and 2 at 15,000

@@ -145,9 +145,8 @@ static void sack_peer_refused(Bench& bench) {
 // duplicate ACK is in, and then session 1 gets nothing, two duplicate ACKs (a newer PREFETCH), or
 // an RTO retransmission, before session 0's third. Each third duplicate ACK comes on an idle link
 // with nothing else sent before its retransmission, so every one is held to the 16-cycle port
-// figure. A PREFETCH that gives way to a retransmission is read again, so the last case must meet
-// it. The interface rules leave a PREFETCH displaced by a newer one unread, and the second case
-// shows what that costs.
+// figure. A PREFETCH that gives way to a retransmission is read again, and a newer PREFETCH waits
+// behind a held one, so every case must meet it.
 static void fast_two_sessions(Bench& bench) {
   bring_up(bench, {0, 1});
   bench.expect_warning("Previous segment");

@@ -171,7 +171,7 @@ layout table below says otherwise.
 | Receive rate | back-to-back minimum frames at 10 Gb/s, zero drops | 1,500 frames on one session, zero drops | `rx_b2b` |
 | Receive latency | at most 4 cycles | 3 cycles, and 4 behind a segment's status beat; not measured behind an event the session engine holds back, where the specification's beat timing gives up to 8 (`doc/known_issues.rst`) | `rx_latency`, `rx_rules_timing` |
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
-| Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports, but 22 to 23 when another session's newer PREFETCH displaced the session's own (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_two_sessions` |
+| Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports, also with a second session in recovery; longer when it must first cut another session's RTO retransmission, 11 to 13 cycles from the request in `tx_ctrl` (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_two_sessions` |
 | Clock, before placement | 333 MHz on ASAP7 | +681 ps setup slack at WC, +1,440 ps at BC (254,484 cells, 31,033 flops, 54 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 10 of them at full size (table below); `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
@@ -237,7 +237,9 @@ Cells are counted after synthesis, before the flow's buffering. The
 full-size rows of `mtoe_rx_lookup` and `mtoe_rx_deliver`, and the rows of
 `mtoe_rx_parse`, `mtoe_stats`, `mtoe_exc`, `mtoe_conn_mgr`, `mtoe_regs`
 and `mtoe_tx_tmpl`, ran on RTL of their units that has not changed since.
-The rows of `mtoe_tx_arb` and `mtoe_timers` ran on the current RTL. The
+The `mtoe_timers` row ran on the current RTL, and the `mtoe_tx_arb` row
+on the RTL before a held PREFETCH was kept and a waiting fast
+retransmission could have an RTO retransmission cut. The
 `mtoe_tx_frame` row ran before the frame engine's header stage took the
 SEQ of a SYN from the arbiter and before its session selects were
 reworked. The full-size `mtoe_rx_tcp` row (at 30 %
