@@ -56,10 +56,11 @@ Targets not yet met or not measured
   did not finish detailed routing (below). The README table says which
   run each row comes from.
 
-  - ``mtoe_tx_frame`` at full size has 5,003 ports, and a core at 40 % or
+  - ``mtoe_tx_frame`` at full size has 5,004 ports, and a core at 40 % or
     20 % of its cells leaves too few pin positions (the flow stopped at pin
     placement), so ``syn/config.mk`` gives it 15 %, a die of 139 um square.
-    One run was made there on the current RTL. Clock-tree synthesis left
+    One run was made there, on the RTL before ``fs_abort`` was added.
+    Clock-tree synthesis left
     57 ps of skew, and after global routing (no overflow, every hold path
     repaired) WC setup had +405 ps. The detailed router ended its first
     pass with 15,354 violations, most likely at the crowded pin edges, and
@@ -94,12 +95,18 @@ Targets not yet met or not measured
          - +896 ps
          - ``m_mac_tx_tready`` to ``rr_data_ready``, 25 levels, and
            ``cmt_session`` to SND.NXT, +1,036 ps, 28 levels
-       * - Current
+       * - Before ``fs_abort``
          - 18,925
          - 2,414
          - +1,126 ps
          - ``fs_kind`` to ``rr_data_ready``, 18 levels, and ``tr_data`` to
            the output queue, +1,202 ps, 23 levels
+       * - Current
+         - 18,409
+         - 2,414
+         - +1,114 ps
+         - ``cmt_session`` to SND.NXT, 27 levels, and ``fs_kind`` to
+           ``rr_data_ready``, +1,140 ps, 19 levels
 
   - ``mtoe_tx_spec`` at full size (49,720 cells) was taken through
     placement, clock-tree synthesis and global routing twice. On the RTL
