@@ -1037,10 +1037,10 @@ module tb;
     fast_prompt(r, {what, " first session"});
   endtask
 
-  // A FAST whose descriptor is still being read goes before a control
-  // request made in the same cycle, so the control frame is neither granted
-  // ahead of it nor cut by it
-  task automatic fast_before_ctl(int a, int r, string what);
+  // A FAST or RTO retransmission whose descriptor is still being read goes
+  // before a control request made in the same cycle, so the control frame is
+  // neither granted ahead of it nor cut by it
+  task automatic rtx_before_ctl(int a, int r, int kind, string what);
     bytes_t exp_a;
     bytes_t exp_r;
     Frame   fa;
@@ -1051,7 +1051,7 @@ module tb;
     ctl_valid   = 1;
     ctl_session = SESSION_W'(a);
     ctl_kind    = `MTOE_CTL_ACK;
-    rtx(r, `MTOE_RTX_FAST);
+    rtx(r, kind);
     ctl_valid = 0;
     get_frame(fr);
     compare(fr, exp_r, {what, " retransmission"});
@@ -2105,7 +2105,8 @@ module tb;
       fast_behind_order(1, 2, $sformatf("m%0d fast behind order", mode));
       prefetch_kept(1, 2, $sformatf("m%0d prefetch kept", mode));
       prefetch_requeued(3, 0, $sformatf("m%0d prefetch read again", mode));
-      fast_before_ctl(0, 1, $sformatf("m%0d fast before a control frame", mode));
+      rtx_before_ctl(0, 1, `MTOE_RTX_FAST, $sformatf("m%0d fast before a control frame", mode));
+      rtx_before_ctl(3, 2, `MTOE_RTX_RTO, $sformatf("m%0d RTO before a control frame", mode));
       fast_cuts_rto(1, 2, 10, $sformatf("m%0d fast cuts an RTO retransmission", mode));
     end
     fast_behind_rto(2, 3, 1, "fast behind a cutting RTO retransmission");
