@@ -11,28 +11,17 @@ other.
 Failing tests
 -------------
 
-Every unit testbench passes. Six rows of ``dv/tests/tests.txt`` are
-expected to fail: two on the fast-retransmission wait, one because its
-stimulus does not reach the case it measures, and three on faults at the
-register path and in a checker:
+Every unit testbench passes. Four rows of ``dv/tests/tests.txt`` are
+expected to fail: one because its stimulus does not reach the case it
+measures, one on the loss-recovery figure behind another session's RTO
+retransmission, and two on faults at the register path:
 
-* ``fast_two_sessions`` and ``owed_rst_write_paced`` with seed 1. When a
-  second session's second duplicate ACK comes between a session's second
-  and third, its newer PREFETCH takes the arbiter's buffer read, and the
-  displaced PREFETCH is not read again. The first session's fast
-  retransmission then leaves 22 to 23 cycles after the last beat of its
-  third duplicate ACK instead of the 16 that the testbench allows at the
-  ports (10 cycles without the second session). The loss-recovery target
-  is met for a single session in recovery, and not when two sessions
-  reach their third duplicate ACK this close together. The frame is still
-  correct. Reading a displaced PREFETCH again as soon as the reader is
-  free, or keeping one descriptor per session, would fix it.
-  ``fast_two_sessions`` shows this cause directly. In
-  ``owed_rst_write_paced`` with seed 1 the 23-cycle retransmission
-  follows the same pattern (other sessions' duplicate ACKs between the
-  session's second and third), and its cause is taken to be the same but
-  was not traced inside the engine. Every other check of that test
-  passes, and seed 2 of the same test is a passing row.
+* ``fast_cuts_rto`` with seed 1. Session A's fast retransmission cuts
+  session B's RTO retransmission on the wire and goes out before B's
+  frame is sent again, as the class order asks, but its beat 0 comes 25
+  to 28 cycles after the last beat of A's third duplicate ACK, against the
+  16 that the testbench allows at the ports, because the buffer reads one
+  segment at a time (under Targets not yet met or not measured).
 
 * ``rx_latency_held`` with seed 1 tries to measure the first-byte latency
   behind a held-back event. It launches an order on each of 31 sessions
@@ -61,13 +50,6 @@ register path and in a checker:
   that queue. The SYN after the reset then carries the older TTL and DSCP,
   or the older MSS and window scale. A write taken 5 cycles after the
   start is kept.
-
-* ``reset_one_cycle`` with seed 1. ``a_tmpl_ready_falls_at_open`` in
-  ``mtoe_conn_mgr_chk`` fails for both sessions in the first cycle after
-  each reset of exactly one cycle, although the specification sets no
-  minimum reset length and the reset clears ``tmpl_ready``. The tests that
-  reset for two cycles or more do not trigger it. The row lets the run go
-  on past the checker, and every other check of the test passes.
 
 Targets not yet met or not measured
 -----------------------------------
@@ -102,10 +84,11 @@ Targets not yet met or not measured
   did not finish detailed routing (below). The README table says which
   run each row comes from.
 
-  - ``mtoe_tx_frame`` at full size has 5,003 ports, and a core at 40 % or
+  - ``mtoe_tx_frame`` at full size has 5,004 ports, and a core at 40 % or
     20 % of its cells leaves too few pin positions (the flow stopped at pin
     placement), so ``syn/config.mk`` gives it 15 %, a die of 139 um square.
-    One run was made there on the current RTL. Clock-tree synthesis left
+    One run was made there, on the RTL before ``fs_abort`` was added.
+    Clock-tree synthesis left
     57 ps of skew, and after global routing (no overflow, every hold path
     repaired) WC setup had +405 ps. The detailed router ended its first
     pass with 15,354 violations, most likely at the crowded pin edges, and
@@ -140,12 +123,18 @@ Targets not yet met or not measured
          - +896 ps
          - ``m_mac_tx_tready`` to ``rr_data_ready``, 25 levels, and
            ``cmt_session`` to SND.NXT, +1,036 ps, 28 levels
-       * - Current
+       * - Before ``fs_abort``
          - 18,925
          - 2,414
          - +1,126 ps
          - ``fs_kind`` to ``rr_data_ready``, 18 levels, and ``tr_data`` to
            the output queue, +1,202 ps, 23 levels
+       * - Current
+         - 18,409
+         - 2,414
+         - +1,114 ps
+         - ``cmt_session`` to SND.NXT, 27 levels, and ``fs_kind`` to
+           ``rr_data_ready``, +1,140 ps, 19 levels
 
   - ``mtoe_tx_spec`` at full size (49,720 cells) was taken through
     placement, clock-tree synthesis and global routing twice. On the RTL
@@ -250,6 +239,24 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
+* The loss-recovery target is missed when the fast retransmission has to
+  cut another session's RTO retransmission. The buffer reads one segment
+  at a time and keeps it pinned until its frame ends, so the arbiter has
+  the RTO frame cut first and reads the fast retransmission's segment only
+  after the cut beat has been taken. In ``dv/unit/tx_ctrl``, whose model
+  buffer answers a read in 4 cycles, beat 0 comes 10 cycles after the cut
+  beat and 11 to 13 cycles after the FAST request, against 2. Meeting the
+  target here needs a second descriptor slot in the buffer with its own
+  pin and the payload stream opened at the grant, as the
+  selective-acknowledgement design plans for its pass slots.
+* One descriptor is held at a time, so of two sessions whose second
+  duplicate ACKs interleave, the one that prefetched first keeps the
+  reader. If the other reaches its third duplicate ACK first, its fast
+  retransmission waits for a read of its own (about 12 cycles, as the
+  displaced PREFETCH cost before it was kept), and the first session's
+  PREFETCH is read again after that frame. ``dv/unit/tx_ctrl`` runs this
+  order and checks only the first session's figure, and no top-level test
+  has it.
 * The fuzz target of 200,000 frames is checked outside CI, by
   ``make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"``. Seeds 1, 2 and 3 each
   pass 200,000 frames on the current RTL. CI runs seeds 1 and 2 at 15,000
