@@ -202,11 +202,13 @@ Transmit path
 -------------
 
 ``mtoe_tx_tmpl`` keeps two template slots per session, SYN and control,
-each up to ten 64-bit words, in a RAM of 64 words per session. Eight more
-words of each session hold the host's header parameters, one register per
-word, so a parameter write never needs a read-modify-write. A build reads
-them back in eight free cycles, sums the checksum terms and writes the
-slot. Each slot holds the IP header checksum for IP ID zero and the
+each up to ten 64-bit words, in a RAM of 64 words per session. The host's
+header parameters sit beside it in eight register files of 32 words, one
+per parameter register, so a parameter write never needs a
+read-modify-write and is stored in the cycle it is taken, as in every
+other unit. A reset therefore never finds a parameter write that one unit
+has stored and another has not. A build reads all eight words of its
+session in one cycle, sums the checksum terms and writes the slot. Each slot holds the IP header checksum for IP ID zero and the
 partial TCP checksum over the static fields and the pseudo-header, both
 for a frame without payload. Orders and retransmissions use the control
 slot, and the frame engine stamps the IP total length and adds the payload
@@ -997,18 +999,13 @@ while the fast retransmission waits.
 Held parameter write
 ~~~~~~~~~~~~~~~~~~~~
 
-A parameter write held for an owed RST waits for one build, and the build
-needs the template RAM port in 18 cycles, 8 to read the parameters and 10
-to write the slot, with 17 fixed cycles of checksum terms between them. It
-gets the port only in cycles without a frame read (``tr_en`` low) and
-without a queued parameter write. The queued writes are all ahead of the
-build, and no new one joins them while the write is held, because the
-register block takes no other write meanwhile. So the queue (16) and the
-reads need at most 24 free cycles. From the address and data handshake to
-``bvalid`` the write takes the time to find those 24 free cycles, the 17
-fixed cycles, the time to find 10 more free cycles, and 4 cycles to end
-the build and answer. With every cycle free that is 55 cycles, or 40 with
-an empty queue.
+A parameter write held for an owed RST waits for one build. The build
+takes 2 cycles to start and read the parameters, 17 fixed cycles of
+checksum terms, and then the template RAM port in 10 cycles to write the
+slot. It gets the port only in cycles without a frame read (``tr_en``
+low). From the address and data handshake to ``bvalid`` the write takes
+the 19 fixed cycles, the time to find 10 free cycles, and 4 cycles to end
+the build and answer. With every cycle free that is 33 cycles.
 
 The frame engine reads the template once for each beat up to the one in
 which the payload starts: 7 to 9 reads for an order, a retransmission, an
@@ -1025,10 +1022,9 @@ each cut by the next, then an order). That is at most 37 reads, or 36 when
 the order is aborted.
 
 Whatever the MAC does, a free cycle therefore follows at most 37 reads,
-and each further one follows at most 36 more. Finding 24 free cycles
-takes at most 37 x 24 + 1 = 889 cycles and finding 10 takes at most 371,
-so ``bvalid`` comes within 889 + 17 + 371 + 4 = 1,281 cycles. The
-interface specification gives 1,300.
+and each further one follows at most 36 more. Finding 10 free cycles takes
+at most 37 x 10 + 1 = 371 cycles, so ``bvalid`` comes within 19 + 371 + 4
+= 394 cycles. The interface specification gives 1,300.
 
 At the line rate the MAC sets the pace. The frame engine issues a beat
 only while fewer than three are queued or in the read stage, so every
@@ -1039,11 +1035,11 @@ launch and the frames that cut it, that is at most 4 extra reads for every
 7 beats taken (three cuts with nothing queued, then an aborted order of 7
 beats), so the reads in any stretch of cycles are at most 11/7 of the
 beats taken there plus 18. A MAC that takes at most 15 beats in any 32
-cycles takes at most 135 in 282 cycles. That allows at most 230 reads, so
-at least 52 of the 282 cycles are free, enough for the 24 + 17 + 10 above,
-and ``bvalid`` comes within 286 cycles against the specification's 300.
-With ``tready`` held low the reads stop after at most 18, and the write is
-answered within 73 cycles against the specification's 200.
+cycles takes at most 60 in 122 cycles. That allows at most 112 reads, so
+at least 10 of the 122 cycles are free, and ``bvalid`` comes within 19 +
+122 + 4 = 145 cycles against the specification's 300. With ``tready``
+held low the reads stop after at most 18, and the write is answered within
+51 cycles against the specification's 200.
 
 Clock
 ~~~~~

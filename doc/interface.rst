@@ -965,8 +965,7 @@ Where requests meet
          every cycle.
 
        Each bound holds for any mix of frames on the link (orders, aborted
-       orders, retransmissions and control frames, cut or whole) and
-       however many earlier parameter writes are still queued (up to 16).
+       orders, retransmissions and control frames, cut or whole).
        If the session is CLOSED when the write is made, the RST
        leaves later with the old connection's addresses, ports and SEQ
        (SND.NXT for an ABORT), without MSS or window scale. The RST of an
@@ -1190,9 +1189,8 @@ parameter register (``PEER_MAC_LO`` to ``ISN``) as a valid/ready
 handshake with ``prm_session`` (the ``SESSION`` register at the time of
 the write), ``prm_addr`` (the register's byte offset minus 0x100, divided
 by four) and ``prm_data``. Only ``mtoe_tx_tmpl`` drives ``prm_ready``,
-high while its 16-entry parameter write queue has room and
-``rst_unbuilt`` of ``prm_session`` is low, and the other units take the
-write in the handshake cycle. ``prm_ready`` therefore depends on ``prm_session`` in
+high outside reset while ``rst_unbuilt`` of ``prm_session`` is low, and
+every unit stores the write at the edge that ends the handshake cycle. ``prm_ready`` therefore depends on ``prm_session`` in
 the same cycle. ``mtoe_regs`` holds ``prm_valid`` and the write fields
 until the handshake, and holds the AXI4-Lite write response and the write
 channel with them. Each unit keeps
@@ -1451,15 +1449,10 @@ after the address). Every slot other than SYN reads the control template,
 because templates carry no payload length. The frame engine stamps the IP
 total length and adds the payload length to both checksums, taking the
 length from ``ord_len`` or ``fs_len``. Template reads always get the RAM
-port. Parameter writes are queued (up to 16) and written in cycles without
-a template read, and a build reads the parameters back only when no write
-is queued, so a build started after a write always sees it. Template reads
-run at most a few beats ahead of the MAC, and a held checksum beat reuses
-its template word. A MAC paced at 10 Gb/s (fifteen beats in 32 cycles)
-therefore leaves more free cycles than the parameter bus can fill at one
-write in two cycles. A MAC that takes a beat every cycle can fill the
-queue under a long burst of parameter writes, and then ``prm_ready`` is
-low and the register block holds the write until it is taken.
+port, and a build writes its slot in the cycles they leave free. The header
+parameters are kept beside the RAM in register files with their own write
+port, so a parameter write is stored in its handshake cycle whatever the
+frame reads do, and a build started after it always sees it.
 
 ``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned

@@ -377,13 +377,6 @@ Weaknesses
   the session races the command. ``probe_command_order`` drives the model
   itself in the order of the cycle rule and does not use the helper for
   the raced command.
-* A parameter write that has been answered can still wait in the template
-  unit's write queue, which drains only between frame reads. A reset in
-  that time empties the queue, so the template keeps its older copy while
-  the session engine keeps the new one, although the register map says
-  that the copies survive a reset. This was found by reading the RTL and
-  is not probed. Software that writes every parameter again after a reset
-  never sees it.
 * The specification fixes which segments delivery sends, the cycle of
   every beat on the strategy receive stream and every change of the
   prediction (section Strategy receive stream of ``doc/interface.rst``).

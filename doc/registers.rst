@@ -12,20 +12,17 @@ Bus behaviour
 A write is taken when its address and data are both valid. ``awready`` and
 ``wready`` rise together in that cycle, and the response is valid in the
 next cycle. A write to a session parameter register (0x104 to 0x130) is
-answered only once the template unit has taken it. Its response is valid
-in the cycle after the parameter bus handshake, at the earliest two cycles
-after the write, and no other write is taken until it is. The template
-unit queues parameter writes and stores them in cycles without a frame
-read, so with the MAC taking a beat every cycle a burst of parameter
-writes is slowed to the rate the queue drains, and no write is lost. A
-parameter write for a session that owes a RST can also be held while a
-template build of that session runs, as given under Where requests meet. A read of a local register
-is answered in the cycle after the read address is taken, and a read of a
-counter in the cycle after that, because counters are read through a
-registered port. One write and one read
-can be in progress at once. When a read and a write of the same register
-are taken in the same cycle, the read returns the value from before the
-write.
+answered only once every unit has stored it, and no other write is taken
+until it is. For a write taken in cycle w, ``s_axil_bvalid`` rises in
+cycle w + 2, whatever the frame traffic and the MAC do. The one exception
+is a write for a session that owes a RST while a template build of that
+session runs. It is held until that build is done and is answered within
+the bounds given under Where requests meet in the interface specification.
+A read of a local register is answered in the cycle after the read address
+is taken, and a read of a counter in the cycle after that, because
+counters are read through a registered port. One write and one read can be
+in progress at once. When a read and a write of the same register are
+taken in the same cycle, the read returns the value from before the write.
 
 Every access to an address that is not listed on this page (including one
 that is not word aligned) gets SLVERR, and a write to it changes nothing.
@@ -175,8 +172,11 @@ a read taken in the same cycle as the write returns the old one.
 Reset sets every shadow to 0, so a read after reset returns 0. The copies
 that the units keep per session are not reset and keep the last value
 written before the reset, except the message lengths, which return to
-unset. A parameter write whose response has not risen by the first cycle
-of reset is lost in every unit and is never answered. After a reset, no
+unset. Every unit stores a parameter write at the same clock edge, the one
+at which its response rises. A write whose response is valid in the first
+cycle of reset or earlier is therefore kept in every unit, and a parameter
+write whose response has not risen by the first cycle of reset is lost in
+every unit and is never answered. After a reset, no
 order of a type starts before the register holding its length is written
 again. Each register sets its own two types, so ``MSG_LEN23`` alone lets
 types 2 and 3 start while types 0 and 1 stay unset. A copy holds no

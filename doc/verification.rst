@@ -2225,12 +2225,12 @@ Measured targets
      - ``unit:tx_ctrl``
      - Handshake (the cycle before ``prm_valid``) to ``bvalid`` (the cycle
        after the take), see below. Eight writes.
-     - 92, template read in about 45 % of the cycles
+     - 42, template read in about 47 % of the cycles
    * - Held parameter write, MAC taking every beat
      - 1,300 cycles
      - ``unit:tx_ctrl``
      - As above.
-     - 273, template read in about 85 % of the cycles
+     - 101, template read in about 85 % of the cycles
 
 The engine's own loss-recovery budget is 2 cycles from the session
 engine's decision, which the bound checkers measure. The port-level figure
@@ -2241,19 +2241,25 @@ the bound.
 
 In the held-write case of ``dv/unit/tx_ctrl`` (``held_write_bound``)
 sessions 0 to 3 send control frames, RTO retransmissions of 2-byte
-segments and aborted orders that cut the control frames, the parameter
-queue is filled to its 16 writes, and session 5, CLOSED with a RST owed,
-starts its SYN-slot build in the cycle the write arrives. The case fails
-if the wait passes the bound, if the write is taken before the build is
-done, if fewer than 16 writes were queued, if the template was read in
-fewer than a quarter of the cycles, or if more than 37 reads came in a
-row. This traffic stays well below the worst case worked out in the
+segments and aborted orders that cut the control frames, and session 5,
+CLOSED with a RST owed, starts its SYN-slot build in the cycle the write
+arrives. The case fails if the wait passes the bound, if the write is
+taken before the build is done, if the template was read in fewer than a
+quarter of the cycles, or if more than 37 reads came in a row. This traffic stays well below the worst case worked out in the
 architecture document (at most 14 reads in a row against 37), so the
 measured waits say little about how close the bounds are. With the two
-bounds cut to 30 and 130 cycles in a copy of the testbench, all 16 writes
+bounds cut to 30 and 80 cycles in a copy of the testbench, all 16 writes
 failed the case. The 200-cycle bound with ``tready`` held low is checked
 at the top level (``owed_rst_write_stall``), and the two other bounds are
 not yet checked there.
+
+The same testbench also checks that a parameter write survives a reset
+once it has been taken (``prm_across_reset``). A CLOSED session's
+``IP_PARAMS`` is written 0 to 4 cycles into an order that reads the
+template, the engine is reset in the cycle the write's response would be
+valid or in the next one, and the session's SYN after the reset must carry
+the new TTL and DSCP. All ten cases failed on the RTL that queued
+parameter writes in the template unit.
 
 Mutants
 -------

@@ -396,8 +396,9 @@ module mtoe_regs #(
     end
   endgenerate
 
-  // A parameter write holds B and the write channel until the template unit
-  // takes it, because its write queue drains only between frame reads.
+  // A parameter write holds B and the write channel until every unit has
+  // stored it. The template unit holds it while a build must still read the
+  // old parameters for an owed RST.
   always @(posedge clk) begin
     if (rst) begin
       prm_valid_reg <= 1'b0;

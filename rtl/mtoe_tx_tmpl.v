@@ -1,11 +1,12 @@
 // Transmit header templates
 //
-// We keep each session's header parameters in spare words of the template
-// RAM and, on a build request, read them back and write the SYN slot or the
-// control slot. A slot holds the whole header with the dynamic fields and the
-// payload length zero, the IP checksum for IP ID zero and the partial TCP
-// checksum in their places. Frame reads always win the RAM port, parameter
-// writes come next, and a build uses only the cycles both leave free.
+// We keep each session's header parameters in one small register file per
+// parameter register and, on a build request, read them back and write the
+// SYN slot or the control slot of the template RAM. A slot holds the whole
+// header with the dynamic fields and the payload length zero, the IP checksum
+// for IP ID zero and the partial TCP checksum in their places. Frame reads
+// always win the RAM port, and a build writes the slot in the cycles they
+// leave free.
 `include "mtoe_defs.vh"
 
 module mtoe_tx_tmpl #(
@@ -56,16 +57,15 @@ module mtoe_tx_tmpl #(
   localparam REQ_WS_BIT = 20;
   localparam REQ_TS_BIT = 21;
 
-  // RAM layout per session: SYN slot at 0, control slot at 10, parameters at 24
+  // RAM layout per session: SYN slot at 0, control slot at 10
   localparam SLOT_ADDR_W = 6;
   localparam [SLOT_ADDR_W-1:0] CTRL_BASE = 6'd10;
-  localparam [2:0] PRM_PAGE = 3'b011;
   localparam PRM_INDEX_W = 3;
+  localparam PRM_WORDS = 8;
   localparam [`MTOE_AXIL_ADDR_W-1:0] PRM_FIRST_BYTE = `MTOE_REG_PEER_MAC_LO - `MTOE_REG_SESSION;
   localparam [`MTOE_AXIL_ADDR_W-1:0] PRM_LAST_BYTE = `MTOE_REG_TCP_PARAMS - `MTOE_REG_SESSION;
   localparam [`MTOE_PRM_ADDR_W-1:0] PRM_FIRST = PRM_FIRST_BYTE[`MTOE_PRM_ADDR_W+1:2];
   localparam [`MTOE_PRM_ADDR_W-1:0] PRM_LAST = PRM_LAST_BYTE[`MTOE_PRM_ADDR_W+1:2];
-  localparam [PRM_INDEX_W-1:0] PRM_LAST_INDEX = PRM_LAST[PRM_INDEX_W-1:0] - PRM_FIRST[PRM_INDEX_W-1:0];
 
   // Parameter word of each register
   localparam [PRM_INDEX_W-1:0] IDX_PEER_MAC_LO = 3'd0;
@@ -132,45 +132,19 @@ module mtoe_tx_tmpl #(
     be48 = {value[7:0], value[15:8], value[23:16], value[31:24], value[39:32], value[47:40]};
   endfunction
 
-  // Parameter writes wait here for a free RAM cycle
-  localparam PRM_FIFO_DEPTH = 16;
-  localparam PRM_COUNT_W = 5;
-  localparam PRM_ENTRY_W = SESSION_W + PRM_INDEX_W + 32;
-
+  // Parameter writes
   wire prm_stored = (prm_addr >= PRM_FIRST) && (prm_addr <= PRM_LAST);
   wire [PRM_INDEX_W-1:0] prm_index = prm_addr[PRM_INDEX_W-1:0] - PRM_FIRST[PRM_INDEX_W-1:0];
-  wire prm_push_ready;
   wire prm_held;
-  wire prm_pend;
-  wire [PRM_ENTRY_W-1:0] prm_head;
-  wire prm_drain;
+  wire prm_write;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  mtoe_fifo #(
-      .WIDTH  (PRM_ENTRY_W),
-      .DEPTH  (PRM_FIFO_DEPTH),
-      .COUNT_W(PRM_COUNT_W)
-  ) u_prm_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(prm_valid && prm_stored && !prm_held),
-      .s_ready(prm_push_ready),
-      .s_data ({prm_session, prm_index, prm_data}),
-      .m_valid(prm_pend),
-      .m_ready(prm_drain),
-      .m_data (prm_head),
-      .count  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Ready only on queue room, so a write to a word kept elsewhere may wait too.
-  // A write to a session whose owed RST waits for a build also waits, because
+  // Every parameter write is stored in the cycle it is taken, as in every
+  // other unit on the parameter bus, so a reset never separates the copies.
+  // A write to a session whose owed RST waits for a build is held, because
   // that build must read the old connection's parameters.
   assign prm_held  = rst_unbuilt[prm_session];
-  assign prm_ready = prm_push_ready && !prm_held;
-
-  wire [SESSION_W-1:0] prm_head_session = prm_head[PRM_ENTRY_W-1-:SESSION_W];
-  wire [PRM_INDEX_W-1:0] prm_head_index = prm_head[32+:PRM_INDEX_W];
+  assign prm_ready = !rst && !prm_held;
+  assign prm_write = prm_valid && prm_ready && prm_stored;
 
   // Build state
   reg [ST_W-1:0] state_reg;
@@ -180,16 +154,13 @@ module mtoe_tx_tmpl #(
   reg ws_ok_reg;
   reg [TERM_W-1:0] term_reg;
   reg [`MTOE_SLOT_WORD_W-1:0] word_reg;
-  reg [PRM_INDEX_W-1:0] load_index_reg;
-  reg load_data_reg;
-  reg [PRM_INDEX_W-1:0] load_data_index_reg;
   reg [ACC_W-1:0] ip_acc_reg;
   reg [ACC_W-1:0] tcp_acc_reg;
   reg [`MTOE_CSUM_W-1:0] ip_csum_reg;
   reg [`MTOE_CSUM_W-1:0] tcp_part_reg;
   reg done_reg;
 
-  // Parameters of the session being built, read back from the RAM
+  // Parameters of the session being built, read back from the register files
   reg [31:0] b_peer_mac_lo_reg;
   reg [15:0] b_peer_mac_hi_reg;
   reg [`MTOE_TCI_W-1:0] b_tci_reg;
@@ -348,32 +319,24 @@ module mtoe_tx_tmpl #(
     endcase
   end
 
-  // RAM port: frame reads, then parameter writes, then the build
-  wire port_free = !tr_en && !prm_pend;
-  assign prm_drain = prm_pend && !tr_en;
-  wire load_now = (state_reg == ST_LOAD) && port_free;
-  wire write_now = (state_reg == ST_WRITE) && port_free;
+  // RAM port: frame reads, then the build
+  wire load_now = (state_reg == ST_LOAD);
+  wire write_now = (state_reg == ST_WRITE) && !tr_en;
 
   // Build sequencer
   always @(posedge clk) begin
     if (rst) begin
-      state_reg     <= ST_IDLE;
-      done_reg      <= 1'b0;
-      load_data_reg <= 1'b0;
+      state_reg <= ST_IDLE;
+      done_reg  <= 1'b0;
     end else begin
-      done_reg      <= 1'b0;
-      load_data_reg <= load_now;
+      done_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
           if (bld_valid) begin
             state_reg <= ST_LOAD;
           end
         end
-        ST_LOAD: begin
-          if (load_now && load_index_reg == PRM_LAST_INDEX) begin
-            state_reg <= ST_LAST;
-          end
-        end
+        ST_LOAD: state_reg <= ST_LAST;
         ST_LAST: state_reg <= ST_SUM;
         ST_SUM: begin
           if (term_reg == TERM_LAST) begin
@@ -405,42 +368,46 @@ module mtoe_tx_tmpl #(
     end
   end
 
-  // Parameter read-back, one word per free cycle
-  always @(posedge clk) begin
-    if (state_reg == ST_IDLE) begin
-      load_index_reg <= {PRM_INDEX_W{1'b0}};
-    end else if (load_now) begin
-      load_index_reg <= load_index_reg + 1'b1;
+  // Parameter read-back, every register in one cycle
+  wire [PRM_WORDS*32-1:0] prm_word;
+
+  genvar word;
+  generate
+    for (word = 0; word < PRM_WORDS; word = word + 1) begin : g_prm
+      localparam [PRM_INDEX_W-1:0] INDEX = word;
+
+      mtoe_ram_1r1w #(
+          .WIDTH (32),
+          .DEPTH (SESSIONS),
+          .ADDR_W(SESSION_W),
+          .MACRO (`MTOE_MACRO_RF_32X46)
+      ) u_prm_ram (
+          .clk  (clk),
+          .re   (load_now),
+          .raddr(session_reg),
+          .rdata(prm_word[word*32+:32]),
+          .we   (prm_write && (prm_index == INDEX)),
+          .waddr(prm_session),
+          .wdata(prm_data)
+      );
     end
-    if (load_now) begin
-      load_data_index_reg <= load_index_reg;
-    end
-  end
+  endgenerate
 
   always @(posedge clk) begin
-    if (load_data_reg) begin
-      case (load_data_index_reg)
-        IDX_PEER_MAC_LO: b_peer_mac_lo_reg <= tr_data[31:0];
-        IDX_PEER_MAC_HI: b_peer_mac_hi_reg <= tr_data[15:0];
-        IDX_VLAN_TAG: begin
-          b_tci_reg     <= tr_data[`MTOE_TCI_W-1:0];
-          b_vlan_on_reg <= tr_data[VLAN_ON_BIT];
-        end
-        IDX_LOCAL_IP:    b_local_ip_reg <= tr_data[31:0];
-        IDX_PEER_IP:     b_peer_ip_reg <= tr_data[31:0];
-        IDX_PORTS:       b_ports_reg <= tr_data[31:0];
-        IDX_IP_PARAMS: begin
-          b_ttl_reg  <= tr_data[TTL_W-1:0];
-          b_dscp_reg <= tr_data[DSCP_LSB+:DSCP_W];
-        end
-        IDX_TCP_PARAMS: begin
-          b_mss_reg    <= tr_data[`MTOE_MSS_W-1:0];
-          b_ws_reg     <= tr_data[WS_LSB+:`MTOE_WSCALE_W];
-          b_req_ws_reg <= tr_data[REQ_WS_BIT];
-          b_req_ts_reg <= tr_data[REQ_TS_BIT];
-        end
-        default:         ;
-      endcase
+    if (state_reg == ST_LAST) begin
+      b_peer_mac_lo_reg <= prm_word[IDX_PEER_MAC_LO*32+:32];
+      b_peer_mac_hi_reg <= prm_word[IDX_PEER_MAC_HI*32+:16];
+      b_tci_reg         <= prm_word[IDX_VLAN_TAG*32+:`MTOE_TCI_W];
+      b_vlan_on_reg     <= prm_word[IDX_VLAN_TAG*32+VLAN_ON_BIT];
+      b_local_ip_reg    <= prm_word[IDX_LOCAL_IP*32+:32];
+      b_peer_ip_reg     <= prm_word[IDX_PEER_IP*32+:32];
+      b_ports_reg       <= prm_word[IDX_PORTS*32+:32];
+      b_ttl_reg         <= prm_word[IDX_IP_PARAMS*32+:TTL_W];
+      b_dscp_reg        <= prm_word[IDX_IP_PARAMS*32+DSCP_LSB+:DSCP_W];
+      b_mss_reg         <= prm_word[IDX_TCP_PARAMS*32+:`MTOE_MSS_W];
+      b_ws_reg          <= prm_word[IDX_TCP_PARAMS*32+WS_LSB+:`MTOE_WSCALE_W];
+      b_req_ws_reg      <= prm_word[IDX_TCP_PARAMS*32+REQ_WS_BIT];
+      b_req_ts_reg      <= prm_word[IDX_TCP_PARAMS*32+REQ_TS_BIT];
     end
   end
 
@@ -501,21 +468,12 @@ module mtoe_tx_tmpl #(
   wire [SLOT_ADDR_W-1:0] read_base = (tr_slot == `MTOE_SLOT_SYN) ? {SLOT_ADDR_W{1'b0}} : CTRL_BASE;
   wire [SLOT_ADDR_W-1:0] write_base = full_reg ? CTRL_BASE : {SLOT_ADDR_W{1'b0}};
   reg [ADDR_W-1:0] ram_addr;
-  reg [`MTOE_DATA_W-1:0] ram_wdata;
 
   always @* begin
     if (tr_en) begin
-      ram_addr  = {tr_session, read_base + {2'd0, tr_word}};
-      ram_wdata = word_data;
-    end else if (prm_pend) begin
-      ram_addr  = {prm_head_session, PRM_PAGE, prm_head_index};
-      ram_wdata = {32'd0, prm_head[31:0]};
-    end else if (state_reg == ST_LOAD) begin
-      ram_addr  = {session_reg, PRM_PAGE, load_index_reg};
-      ram_wdata = word_data;
+      ram_addr = {tr_session, read_base + {2'd0, tr_word}};
     end else begin
-      ram_addr  = {session_reg, write_base + {2'd0, word_reg}};
-      ram_wdata = word_data;
+      ram_addr = {session_reg, write_base + {2'd0, word_reg}};
     end
   end
 
@@ -526,10 +484,10 @@ module mtoe_tx_tmpl #(
       .MACRO (`MTOE_MACRO_RAM_2048X39)
   ) u_ram (
       .clk  (clk),
-      .en   (tr_en || prm_drain || load_now || write_now),
-      .we   (prm_drain || write_now),
+      .en   (tr_en || write_now),
+      .we   (write_now),
       .addr (ram_addr),
-      .wdata(ram_wdata),
+      .wdata(word_data),
       .rdata(tr_data)
   );
 

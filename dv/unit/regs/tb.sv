@@ -365,8 +365,10 @@ module tb;
     if (!rst && prm_valid && !prm_ready) prm_stalls++;
   end
 
-  // Template write queue model: PRM_QUEUE entries, one drained in a free
-  // cycle, and a free cycle comes once in prm_drain_odds
+  // Parameter bus consumer: the template unit takes every write at once
+  // unless it holds writes for an owed RST, so this model stalls at random,
+  // as a queue of PRM_QUEUE entries with one drained once in prm_drain_odds
+  // cycles, to exercise the hold in mtoe_regs
   localparam int PRM_QUEUE = 16;
   int prm_queue_count = 0;
   int prm_drain_odds = 1;
@@ -811,8 +813,8 @@ module tb;
     end
     check(prm_seen.size() == 0, "parameter bus pulse without a write");
 
-    // A long burst of parameter writes against a queue that drains once in
-    // eight cycles: every write reaches the bus once, in order, before its B
+    // A long burst of parameter writes against a consumer that stalls most
+    // cycles: every write reaches the bus once, in order, before its B
     prm_drain_odds = 8;
     ready_odds = 1;
     valid_gap = 0;

@@ -547,30 +547,37 @@ module tb;
 
   always @(posedge clk) if (rr_req_valid && rr_req_ready) reads <= reads + 1;
 
-  // Parameter words as the template RAM is written
+  // Parameter words sent, and the word a session's register file holds
   typedef struct {
     int session;
     int index;
-    logic [63:0] data;
+    logic [31:0] data;
   } prm_word_t;
 
   prm_word_t prm_sent[$];
-  prm_word_t prm_landed[$];
   bit prm_watch = 0;
   int prm_stalls = 0;
 
   always @(posedge clk) begin
-    if (!rst && prm_watch && u_tx_tmpl.prm_drain) begin
-      if (u_tx_tmpl.ram_addr[5:3] != 3'b011) begin
-        error($sformatf("parameter write to template word %0d", u_tx_tmpl.ram_addr[5:0]));
-      end
-      prm_landed.push_back('{int'(u_tx_tmpl.ram_addr[10:6]), int'(u_tx_tmpl.ram_addr[2:0]),
-                           u_tx_tmpl.ram_wdata});
-    end
     if (!rst && prm_watch && prm_valid && !prm_ready) prm_stalls++;
   end
 
-  // One parameter write per cycle whenever the template has room
+  function automatic logic [31:0] stored_word(int s, int index);
+    logic [45:0] word;
+    case (index)
+      0: word = u_tx_tmpl.g_prm[0].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+      1: word = u_tx_tmpl.g_prm[1].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+      2: word = u_tx_tmpl.g_prm[2].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+      3: word = u_tx_tmpl.g_prm[3].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+      4: word = u_tx_tmpl.g_prm[4].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+      5: word = u_tx_tmpl.g_prm[5].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+      6: word = u_tx_tmpl.g_prm[6].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+      default: word = u_tx_tmpl.g_prm[7].u_prm_ram.g_col[0].g_rf32.u_macro.mem[s];
+    endcase
+    return word[31:0];
+  endfunction
+
+  // One parameter write per cycle whenever the template takes it
   task automatic prm_burst(int count);
     @(negedge clk);
     for (int n = 0; n < count; n++) begin
@@ -581,7 +588,7 @@ module tb;
       prm_session = SESSION_W'(s);
       prm_addr    = `MTOE_PRM_ADDR_W'((`MTOE_REG_PEER_MAC_LO - `MTOE_REG_SESSION) / 4 + index);
       prm_data    = value;
-      prm_sent.push_back('{s, index, {32'd0, value}});
+      prm_sent.push_back('{s, index, value});
       while (!prm_ready) @(negedge clk);
       @(negedge clk);
     end
@@ -1649,16 +1656,61 @@ module tb;
     check_snd_nxt(s, what);
   endtask
 
+  // A parameter write that the template has taken is kept over a reset
+  // that starts in the cycle its response would be valid, or one cycle
+  // later, although an order of session a reads the template in those
+  // cycles. Session b is CLOSED, and its SYN after the reset carries the new
+  // TTL and DSCP.
+  int prm_races = 0;
+
+  always @(posedge clk) begin
+    if (!rst && prm_handshake && tr_en) prm_races <= prm_races + 1;
+  end
+
+  task automatic prm_across_reset(int a, int b, int delay, int gap, string what);
+    logic [31:0] isn = 32'h7100_0000 + 32'(delay * 8 + gap);
+
+    p_ttl[b]  = 8'd17;
+    p_dscp[b] = 6'd5;
+    prm_write(b, `MTOE_REG_IP_PARAMS, {18'd0, p_dscp[b], p_ttl[b]});
+
+    mac_mode = MODE_FULL;
+    open_valid = 1;
+    open_session = SESSION_W'(a);
+    open_isn = isn;
+    launch_order(a, 3, 0, int'(cycle));
+    open_valid = 0;
+    tick(delay);
+    p_ttl[b]  = 8'd99;
+    p_dscp[b] = 6'd33;
+    prm_write(b, `MTOE_REG_IP_PARAMS, {18'd0, p_dscp[b], p_ttl[b]});
+    tick(gap);
+    rst = 1;
+    tick(2);
+    rst = 0;
+    rx_q.delete();
+
+    m_snd_nxt[b] = isn;
+    m_ip_id[b] = 0;
+    m_fin_sent[b] = 0;
+    st_state[b] = `MTOE_ST_SYN_SENT;
+    st_snd_una[b] = isn;
+    st_snd_lim[b] = isn + 1;
+    tmpl_ready[b] = 1'b0;
+    open_connection(b, isn);
+    check_ctl(b, `MTOE_CTL_SYN, 0, what);
+    st_state[b] = `MTOE_ST_CLOSED;
+  endtask
+
   // Held parameter write under template traffic. Sessions 0 to 3 keep the
   // template port busy with control frames, RTO retransmissions and aborted
-  // orders, the parameter queue is full, and session 5, CLOSED with a RST
-  // owed, starts a SYN-slot build in the cycle its write is presented. The
-  // write waits for the queue and the whole build. The wait is counted
+  // orders, and session 5, CLOSED with a RST owed, starts a SYN-slot build
+  // in the cycle its write is presented. The write waits for the whole
+  // build. The wait is counted
   // from the register block's address and data handshake (one cycle before
   // prm_valid) to its bvalid (one cycle after the take).
   localparam int HELD_BOUND_LINE = 300;
   localparam int HELD_BOUND_ANY = 1300;
-  localparam int PRM_QUEUE_DEPTH = 16;
   localparam int HELD_SESSION = 5;
   localparam int CHAIN_READS = 37;
 
@@ -1668,7 +1720,6 @@ module tb;
   longint held_present = 0;
   longint held_taken = 0;
   longint held_built = 0;
-  int held_queued = 0;
   int held_reads = 0;
   int read_run = 0;
   int read_run_max = 0;
@@ -1687,10 +1738,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst && bld_done) held_built <= cycle;
     if (!rst && held_watch) begin
-      if (held_present == 0) begin
-        held_present <= cycle;
-        held_queued  <= int'(u_tx_tmpl.u_prm_fifo.count_reg);
-      end
+      if (held_present == 0) held_present <= cycle;
       if (tr_en) held_reads <= held_reads + 1;
       if (prm_valid && prm_ready) begin
         held_taken <= cycle;
@@ -1775,25 +1823,6 @@ module tb;
       int n = 0;
       int waited;
       tick(60 + 29 * trial);
-
-      // Fill the parameter queue, one write per cycle
-      @(negedge clk);
-      forever begin
-        prm_valid   = 1;
-        prm_session = SESSION_W'(9 + n % 3);
-        prm_addr    = `MTOE_PRM_ADDR_W'((`MTOE_REG_PEER_MAC_LO - `MTOE_REG_SESSION) / 4 + n % 8);
-        prm_data    = $urandom;
-        n++;
-        @(negedge clk);
-        while (!prm_handshake) @(negedge clk);
-        if (int'(u_tx_tmpl.u_prm_fifo.count_reg) == PRM_QUEUE_DEPTH) break;
-        if (n > 2000) begin
-          error($sformatf("%s: the parameter queue never filled", what));
-          break;
-        end
-      end
-      prm_valid = 0;
-
       // Build, owed RST and the write, all in one cycle
       while (!bld_ready) @(negedge clk);
       held_present = 0;
@@ -1827,9 +1856,6 @@ module tb;
       end
       if (held_built == 0 || held_taken <= held_built) begin
         error($sformatf("%s: taken in cycle %0d, build done in %0d", tag, held_taken, held_built));
-      end
-      if (held_queued != PRM_QUEUE_DEPTH) begin
-        error($sformatf("%s: %0d writes queued ahead", tag, held_queued));
       end
       if (held_reads * 4 < waited) begin
         error($sformatf("%s: template read in only %0d of %0d cycles", tag, held_reads, waited));
@@ -1940,7 +1966,8 @@ module tb;
     for (int t = 0; t < 4; t++) check_order(5, t, 1, $sformatf("s5 order type %0d", t));
 
     // A long burst of parameter writes while orders stream back to back into
-    // a MAC that takes every beat: every write lands once and in order
+    // a MAC that takes every beat: every write is taken in the cycle it is
+    // presented, and each word keeps the last value written
     mac_mode  = MODE_FULL;
     prm_watch = 1;
     begin
@@ -1959,32 +1986,26 @@ module tb;
           end
         end
       join
-      while (u_tx_tmpl.prm_pend) @(negedge clk);
       tick(2);
       prm_watch = 0;
-      if (prm_landed.size() != prm_sent.size()) begin
-        error($sformatf(
-              "%0d of %0d parameter writes reached the template RAM",
-              prm_landed.size(),
-              prm_sent.size()
-              ));
-      end
-      foreach (prm_sent[k]) begin
-        if (k < prm_landed.size() && prm_landed[k] != prm_sent[k]) begin
-          error($sformatf(
-                "parameter write %0d landed as s%0d word %0d %h, sent s%0d word %0d %h",
-                k,
-                prm_landed[k].session,
-                prm_landed[k].index,
-                prm_landed[k].data,
-                prm_sent[k].session,
-                prm_sent[k].index,
-                prm_sent[k].data
-                ));
-          break;
+      begin
+        logic [31:0] last[int];
+        foreach (prm_sent[k]) last[prm_sent[k].session*8+prm_sent[k].index] = prm_sent[k].data;
+        foreach (last[key]) begin
+          if (stored_word(key / 8, key % 8) !== last[key]) begin
+            error($sformatf(
+                  "s%0d parameter word %0d holds %h after the burst, last written %h",
+                  key / 8,
+                  key % 8,
+                  stored_word(
+                      key / 8, key % 8
+                  ),
+                  last[key]
+                  ));
+          end
         end
       end
-      if (prm_stalls < 100) error($sformatf("the burst was held for only %0d cycles", prm_stalls));
+      if (prm_stalls != 0) error($sformatf("the burst was held for %0d cycles", prm_stalls));
       $display("parameter burst: %0d writes, %0d orders, held %0d cycles", prm_sent.size(),
                burst_orders, prm_stalls);
     end
@@ -2041,6 +2062,19 @@ module tb;
     held_write_bound(MODE_FULL, HELD_BOUND_ANY, 8, "held write, MAC taking every beat");
 
     order_after_reset(1, 0, 2, "order in the first cycle after reset");
+
+    configure(6, 100);
+    prm_races = 0;
+    for (int delay = 0; delay < 5; delay++) begin
+      for (int gap = 0; gap < 2; gap++) begin
+        prm_across_reset(0, 6, delay, gap, $sformatf(
+                         "SYN after a reset %0d cycles after a parameter write %0d cycles into an order",
+                         gap + 1,
+                         delay
+                         ));
+      end
+    end
+    if (prm_races < 5) error($sformatf("only %0d of 10 writes met a template read", prm_races));
 
     // Session 2 reconnects after the reset and stamps TS.Recent again
     tmpl_ready[2] = 1'b0;
