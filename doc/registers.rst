@@ -26,10 +26,13 @@ taken in the same cycle, the read returns the value from before the write.
 
 Every access to an address that is not listed on this page (including one
 that is not word aligned) gets SLVERR, and a write to it changes nothing.
-Mapped addresses always answer OKAY. A write to a read-only register is
-ignored, and a read of the write-only ``COMMAND`` register returns zero.
-Byte strobes are honoured, and bits outside the fields of a global register
-are not stored and read as zero.
+Mapped addresses answer OKAY, except for the partial parameter writes
+below. A write to a read-only register is ignored, and a read of the
+write-only ``COMMAND`` register returns zero. Byte strobes are honoured,
+except on the session parameter registers (0x104 to 0x130), where a write
+whose strobes are not all set gets SLVERR in the next cycle and changes
+nothing, neither the shadow nor any unit's copy. Bits outside the fields
+of a global register are not stored and read as zero.
 
 During reset ``awready``, ``wready`` and ``arready`` are low and no
 response is pending. An access presented in the first cycle after reset is

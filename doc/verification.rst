@@ -1302,11 +1302,15 @@ Register unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/unit/regs`` runs ``mtoe_regs`` and ``mtoe_stats`` together behind an
-AXI4-Lite master with random handshake timing, with models of the
-template's parameter queue and of the connection manager. It checks the
-reset value and field mask of every register, random reads and writes
-against a register model, a burst of parameter writes against a slow
-queue, SLVERR on unmapped addresses, the command handshake with BUSY and
+AXI4-Lite master with random handshake timing, with a parameter bus
+consumer that stalls at random and a model of the connection manager. It
+checks the reset value and field mask of every register, random reads and
+writes against a register model, a burst of parameter writes against a
+consumer that stalls most cycles, SLVERR on unmapped addresses and on
+every partial strobe pattern of every parameter register (the shadow and
+the parameter bus unchanged, the response in the cycle after the write,
+and a whole write answered two cycles after it is taken), the command
+handshake with BUSY and
 READBACK, and resets in mid-traffic and during the first sweep. Count
 events are random and the testbench keeps its own count of each, so every
 counter read, also one taken while the counters count, is compared with

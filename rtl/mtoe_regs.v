@@ -5,8 +5,9 @@
 // cycle, a read of a counter one cycle later because it goes through the
 // registered read port of mtoe_stats. Session parameter writes are kept in
 // one shadow per register and broadcast on prm_*, where they wait for
-// prm_ready before B is answered. A COMMAND write starts a handshake to
-// mtoe_conn_mgr that runs until cmd_done.
+// prm_ready before B is answered. The parameter bus carries whole words, so a
+// parameter write with any byte strobe low is refused with SLVERR. A COMMAND
+// write starts a handshake to mtoe_conn_mgr that runs until cmd_done.
 `include "mtoe_defs.vh"
 
 module mtoe_regs #(
@@ -278,9 +279,10 @@ module mtoe_regs #(
   wire write_local = is_local(s_axil_awaddr);
   wire write_param = is_param(s_axil_awaddr);
   wire write_mapped = write_local || write_param || is_counter(s_axil_awaddr);
+  wire write_whole = &s_axil_wstrb;
+  wire write_store = write_param && write_whole;
+  wire write_okay = write_mapped && !write_param;
   wire [PRM_W-1:0] write_index = s_axil_awaddr[PRM_W+1:2];
-  wire [DATA_W-1:0] param_old = write_param ? param_reg[write_index] : {DATA_W{1'b0}};
-  wire [DATA_W-1:0] param_new = merge(param_old, s_axil_wdata, s_axil_wstrb);
 
   assign s_axil_awready = write_take;
   assign s_axil_wready  = write_take;
@@ -291,9 +293,9 @@ module mtoe_regs #(
     if (rst) begin
       bvalid_reg <= 1'b0;
       bresp_reg  <= RESP_OKAY;
-    end else if (write_take && !write_param) begin
+    end else if (write_take && !write_store) begin
       bvalid_reg <= 1'b1;
-      bresp_reg  <= write_mapped ? RESP_OKAY : RESP_SLVERR;
+      bresp_reg  <= write_okay ? RESP_OKAY : RESP_SLVERR;
     end else if (prm_take) begin
       bvalid_reg <= 1'b1;
       bresp_reg  <= RESP_OKAY;
@@ -389,8 +391,8 @@ module mtoe_regs #(
       always @(posedge clk) begin
         if (rst) begin
           param_reg[prm] <= {DATA_W{1'b0}};
-        end else if (write_take && write_param && (write_index == prm[PRM_W-1:0])) begin
-          param_reg[prm] <= param_new;
+        end else if (write_take && write_store && (write_index == prm[PRM_W-1:0])) begin
+          param_reg[prm] <= s_axil_wdata;
         end
       end
     end
@@ -405,10 +407,10 @@ module mtoe_regs #(
       prm_addr_reg <= {PRM_W{1'b0}};
       prm_data_reg <= {DATA_W{1'b0}};
       prm_session_reg <= {SESSION_W{1'b0}};
-    end else if (write_take && write_param) begin
+    end else if (write_take && write_store) begin
       prm_valid_reg <= 1'b1;
       prm_addr_reg <= write_index;
-      prm_data_reg <= param_new;
+      prm_data_reg <= s_axil_wdata;
       prm_session_reg <= session_reg;
     end else if (prm_ready) begin
       prm_valid_reg <= 1'b0;

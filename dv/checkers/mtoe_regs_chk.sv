@@ -10,6 +10,7 @@ module mtoe_regs_chk #(
     input logic                        s_axil_awvalid,
     input logic                        s_axil_awready,
     input logic [                31:0] s_axil_wdata,
+    input logic [                 3:0] s_axil_wstrb,
     input logic                        s_axil_wvalid,
     input logic                        s_axil_wready,
     input logic [                 1:0] s_axil_bresp,
@@ -89,6 +90,18 @@ module mtoe_regs_chk #(
   assert property (@(posedge clk) disable iff (rst) prm_valid |-> !s_axil_bvalid && !s_axil_awready);
   a_prm_b_next :
   assert property (@(posedge clk) disable iff (rst) prm_valid && prm_ready |=> s_axil_bvalid);
+
+  // A parameter write with a byte strobe low is refused and never broadcast
+  localparam [11:0] PRM_FIRST = `MTOE_REG_PEER_MAC_LO;
+  localparam [11:0] PRM_LAST = `MTOE_REG_ISN;
+  wire write_param = s_axil_awaddr >= PRM_FIRST && s_axil_awaddr <= PRM_LAST
+      && s_axil_awaddr[1:0] == 2'b00;
+  wire write_partial = s_axil_awvalid && s_axil_awready && write_param && !(&s_axil_wstrb);
+
+  a_prm_strobe :
+  assert property (@(posedge clk) disable iff (rst)
+    write_partial |=> s_axil_bvalid && s_axil_bresp == 2'b10 && !prm_valid);
+
   a_prm_from_write :
   assert property (@(posedge clk) disable iff (rst) !prm_valid ##1 prm_valid |-> $past(
       s_axil_awvalid && s_axil_awready

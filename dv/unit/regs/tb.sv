@@ -180,6 +180,17 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle of the last write taken and of the last rise of bvalid
+  longint take_cycle = 0;
+  longint b_rise_cycle = 0;
+  logic   bvalid_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (awvalid && awready) take_cycle <= cycle;
+    if (bvalid && !bvalid_before) b_rise_cycle <= cycle;
+    bvalid_before <= bvalid;
+  end
+
   task automatic fail(input string what);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, what);
@@ -533,14 +544,25 @@ module tb;
           "%s: %h reads %h, expected %h", what, addr, data, model[addr]));
   endtask
 
+  function automatic bit is_param(input logic [11:0] addr);
+    return addr >= 12'h104 && addr <= 12'h130 && addr[1:0] == 2'b00;
+  endfunction
+
+  // The parameter bus carries whole words, so a parameter write with a
+  // strobe low is refused
+  function automatic bit refused(input logic [11:0] addr, input logic [3:0] strb);
+    return is_param(addr) && strb != 4'hF;
+  endfunction
+
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb);
     logic [1:0] resp;
     int i;
     axi_write(addr, data, strb, resp);
-    check(resp == (mapped(addr) ? OKAY : SLVERR), $sformatf("write %h gave %b", addr, resp));
+    check(resp == (mapped(addr) && !refused(addr, strb) ? OKAY : SLVERR), $sformatf(
+          "write %h strobes %b gave %b", addr, strb, resp));
     i = find(addr);
-    if (i >= 0 && regs[i].access == RW) begin
+    if (i >= 0 && regs[i].access == RW && !refused(addr, strb)) begin
       model[addr] = merge(model[addr], data, strb) & regs[i].mask;
     end
   endtask
@@ -796,7 +818,12 @@ module tb;
       if (regs[i].access == WO) continue;
       if ($urandom % 2) begin
         write_reg(regs[i].addr, value, strb);
-        if (regs[i].addr >= 12'h104 && regs[i].addr <= 12'h130) begin
+        if (refused(regs[i].addr, strb)) begin
+          step(2);
+          check(prm_seen.size() == 0, $sformatf(
+                "parameter bus after refused write of %h, strobes %b", regs[i].addr, strb));
+          prm_seen.delete();
+        end else if (is_param(regs[i].addr)) begin
           step(2);
           checks++;
           if (prm_seen.size() != 1 || prm_seen[0].session != model[12'h100]
@@ -880,6 +907,41 @@ module tb;
     model[12'h048] = 1000;
     read_all("after reset with a held parameter write");
     check_cfg("after reset with a held parameter write");
+
+    // A parameter write with any strobe low answers SLVERR in the next cycle
+    // and changes neither the shadow nor any session's copy: session 2
+    // writes IP_PARAMS, session 1 overwrites the shadow, and a byte 0 write
+    // for session 2 must not send session 1's DSCP on the bus
+    ready_odds = 1;
+    valid_gap  = 0;
+    write_reg(12'h100, 32'd2, 4'hF);
+    write_reg(12'h11C, 32'h0000_3940, 4'hF);
+    write_reg(12'h100, 32'd1, 4'hF);
+    write_reg(12'h11C, 32'h0000_2A4D, 4'hF);
+    write_reg(12'h100, 32'd2, 4'hF);
+    prm_seen.delete();
+    for (int a = 12'h104; a <= 12'h130; a += 4) begin
+      for (int strb = 0; strb < 15; strb++) begin
+        axi_write(a[11:0], 32'h0000_0063, strb[3:0], resp);
+        check(resp == SLVERR, $sformatf("write of %h with strobes %b gave %b", a, strb, resp));
+        check(b_rise_cycle == take_cycle + 1, $sformatf(
+              "refused write of %h answered %0d cycles after it was taken",
+              a,
+              b_rise_cycle - take_cycle
+              ));
+      end
+    end
+    step(2);
+    check(prm_seen.size() == 0, $sformatf(
+          "%0d parameter bus writes after refused writes", prm_seen.size()));
+    read_all("after refused parameter writes");
+    write_reg(12'h11C, 32'h0000_3963, 4'hF);
+    check(b_rise_cycle == take_cycle + 2, $sformatf(
+          "parameter write answered %0d cycles after it was taken", b_rise_cycle - take_cycle));
+    step(2);
+    check(prm_seen.size() == 1 && prm_seen[0].session == 2 && prm_seen[0].data == 32'h0000_3963,
+          "whole parameter write after refused ones");
+    prm_seen.delete();
 
     // Unmapped addresses answer SLVERR and change nothing
     foreach (unmapped[k]) begin
