@@ -9,11 +9,11 @@ expected status ``fail``, so CI reports it without failing.
 Failing tests
 -------------
 
-Every unit testbench passes. Three rows of ``dv/tests/tests.txt`` are
-expected to fail: two on the fast-retransmission wait, and one because
+Every unit testbench passes. Two rows of ``dv/tests/tests.txt`` are
+expected to fail: one on the fast-retransmission wait, and one because
 its stimulus does not reach the case it measures:
 
-* ``fast_two_sessions`` and ``owed_rst_write_paced`` with seed 1. When a
+* ``fast_two_sessions`` with seed 1. When a
   second session's second duplicate ACK comes between a session's second
   and third, its newer PREFETCH takes the arbiter's buffer read, and the
   displaced PREFETCH is not read again. The first session's fast
@@ -24,12 +24,6 @@ its stimulus does not reach the case it measures:
   reach their third duplicate ACK this close together. The frame is still
   correct. Reading a displaced PREFETCH again as soon as the reader is
   free, or keeping one descriptor per session, would fix it.
-  ``fast_two_sessions`` shows this cause directly. In
-  ``owed_rst_write_paced`` with seed 1 the 23-cycle retransmission
-  follows the same pattern (other sessions' duplicate ACKs between the
-  session's second and third), and its cause is taken to be the same but
-  was not traced inside the engine. Every other check of that test
-  passes, and seed 2 of the same test is a passing row.
 
 * ``rx_latency_held`` with seed 1 tries to measure the first-byte latency
   behind a held-back event. It launches an order on each of 31 sessions

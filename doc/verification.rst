@@ -996,11 +996,7 @@ testbench or test, or a failed build) is an error whatever it expects.
        has it. The MAC model must never offer more than 15 beats in 32
        cycles, it must take beats at no less than half that rate around
        the writes and during the waits, and at least one write must wait
-       more than 8 cycles. Seed 1 is listed as a known failure, because
-       one of its fast retransmissions leaves 23 cycles after the third
-       duplicate ACK on an idle link after other sessions' duplicate ACKs
-       came in between (the case of ``fast_two_sessions``), and seed 2
-       passes.
+       more than 8 cycles. Seeds 1 and 2 pass.
    * - ``owed_rst_write_busy``
      - The trials of ``owed_rst_write_paced`` with the MAC ready in every
        cycle and a bound of 1,300 cycles. The MAC must take a beat in at
@@ -2566,9 +2562,9 @@ testbench failed on each, also with the checker left out of the build.
 Status
 ------
 
-Every test in the list ends with its expected status. Three rows are
-expected to fail (``fast_two_sessions`` and ``owed_rst_write_paced`` with
-seed 1, both on the fast-retransmission wait, and ``rx_latency_held``,
+Every test in the list ends with its expected status. Two rows are
+expected to fail (``fast_two_sessions`` with seed 1, on the
+fast-retransmission wait, and ``rx_latency_held``,
 whose stimulus does not reach the held-back event it is written for), and
 the known issues give the reasons. The list runs in a few minutes of
 simulation when ``make test`` runs the tests one after another, and the

@@ -762,6 +762,9 @@ static void owed_rst_write_traffic(Bench& bench, bool paced) {
   auto pick = [&](uint32_t n) { return (uint32_t)(random() % n); };
   bench.rto_min = bench.rto_init = 100;
   bench.expect_warning("Out-Of-Order");
+  // A SYN retransmission can cross the peer's SYN-ACK on the wire, and
+  // tshark then takes it for an out-of-order segment
+  bench.expect_warning("out-of-order segment");
   bench.expect_warning("Duplicate");
   bench.expect_warning("Spurious");
   expect_rst_warnings(bench);
