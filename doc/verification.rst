@@ -1010,7 +1010,11 @@ testbench or test, or a failed build) is an error whatever it expects.
        an ACK granted in the idle cycle between is withdrawn, and these
        withdrawals must not restart the wait. Every lower-class frame must
        follow an order directly, whole and uncut, with the next start two
-       cycles after that order's tlast. The fast
+       cycles after that order's tlast. The one exception is a control
+       frame granted in that idle cycle and cut by a retransmission asked
+       for in the next one, which then serves the hold. The start may then
+       wait for the fast retransmission's grant, and the cut frame's next
+       attempt, which cannot be cut, is not held to the wait. The fast
        retransmission must take the first hold after its request and the
        RTO retransmission the first hold after its expiry, ahead of the
        ACKs. Counting from the previous hold's grant (the cycle after its

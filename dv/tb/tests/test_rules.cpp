@@ -127,31 +127,39 @@ static void fair_hold_many(Bench& bench) {
       size_t index;
       uint64_t tlast;
       uint64_t next_start;
+      bool behind_cut;
     };
     std::vector<Hold> holds;
     std::vector<uint64_t> order_ends;
     std::vector<uint64_t> starts;
     for (size_t i = first_order; i < bench.orders.size(); i++) starts.push_back(bench.orders[i].run.start_cycle);
+    // A control frame granted in the idle cycle after an order's tlast is cut by a retransmission asked for in
+    // the next cycle, because a higher class cuts a lower one. The retransmission then serves that hold.
+    std::vector<bool> behind_cut(wire.size(), false);
     for (size_t i = begin; i < end; i++) {
       const WireFrame& w = wire[i];
+      if (w.aborted && !w.order && i > begin && wire[i - 1].order && i + 1 < end && wire[i + 1].retransmission) {
+        behind_cut[i + 1] = true;
+        continue;
+      }
       if (w.aborted) bench.fail("frame @%llu cut or poisoned during the stream", (unsigned long long)w.first);
       if (w.order) {
         order_ends.push_back(w.last);
         continue;
       }
-      if (!wire[i - 1].order) {
+      if (!wire[i - 1].order && !behind_cut[i]) {
         bench.fail("frame @%llu (session %d) follows another lower-class frame, not an order", (unsigned long long)w.first,
                    w.session);
         continue;
       }
-      uint64_t tlast = wire[i - 1].last;
+      uint64_t tlast = wire[behind_cut[i] ? i - 2 : i - 1].last;
       uint64_t next_start = 0;
       for (uint64_t c : starts)
         if (c > tlast) {
           next_start = c;
           break;
         }
-      holds.push_back({i, tlast, next_start});
+      holds.push_back({i, tlast, next_start, behind_cut[i]});
     }
 
     // Served requests, in wire order
@@ -160,6 +168,9 @@ static void fair_hold_many(Bench& bench) {
     int64_t worst_ack_wait = 0;
     uint64_t previous_grant = 0;
     bool have_previous = false;
+    // The frame cut at a hold is not cut on its next attempt, so that attempt holds the next start whenever it
+    // comes and is not held to the wait
+    bool cut_retry = false;
     int index = 0;
     // Starts two cycles after a tlast leave an idle cycle in which an ACK can be granted and withdrawn
     int idle_cycle = 0;
@@ -179,8 +190,10 @@ static void fair_hold_many(Bench& bench) {
              index++, (unsigned long long)h.tlast, kind, w.session, (long long)(w.first - h.tlast),
              (long long)(h.next_start - h.tlast), have_previous ? (long long)(grant - previous_grant) : -1LL);
 
-      // One frame per hold, and the order behind it starts once it is granted
-      if (h.next_start != h.tlast + 2)
+      // One frame per hold, and the order behind it starts once it is granted. A fast retransmission asked for
+      // after the tlast holds the start until its grant, which comes before its beat 0.
+      bool late_fast = w.retransmission && w.session == 1 && h.next_start > h.tlast + 2 && h.next_start < w.first;
+      if (h.next_start != h.tlast + 2 && !late_fast)
         bench.fail("hold after the order tlast @%llu: next start %lld cycles after the tlast, expected 2",
                    (unsigned long long)h.tlast, (long long)(h.next_start - h.tlast));
 
@@ -226,9 +239,12 @@ static void fair_hold_many(Bench& bench) {
       }
 
       // The wait counts from the previous hold's grant while requests are pending throughout
+      bool retry = cut_retry && !fast_hold && !h.behind_cut;
+      if (retry) cut_retry = false;
+      if (h.behind_cut) cut_retry = true;
       if (have_previous && !fast_hold) {
         int64_t waited = (int64_t)(h.tlast - previous_grant);
-        if (waited < (int64_t)kStarveLimit + 1 - tolerance)
+        if (waited < (int64_t)kStarveLimit + 1 - tolerance && !retry)
           bench.fail("hold after the order tlast @%llu came %lld cycles after the previous grant, limit %llu",
                      (unsigned long long)h.tlast, (long long)waited, (unsigned long long)kStarveLimit);
         bool pending_since = false;
