@@ -794,11 +794,14 @@ Memories
      - 1,024 x 31 bits
      - ``fakeram7_2048x39``
      - single
-   * - Templates and header parameters
-     - 32 sessions x 64 words x 64 bits (2 slots of 10 words, 8 parameter
-       words)
+   * - Templates
+     - 32 sessions x 64 words x 64 bits (2 slots of 10 words)
      - 2 x ``fakeram7_2048x39`` side by side
      - single
+   * - Header parameters
+     - 8 registers x 32 sessions x 32 bits
+     - 8 x ``fakeregfile_32x46``
+     - 1R1W
    * - IP ID and FIN sent
      - 32 x 17 bits
      - ``fakeregfile_32x46``
@@ -843,7 +846,9 @@ Memories
 Anything else of 4,096 bits or less stays in flops. The IP ID table, the
 list heads, the counters, the arbiter's RST sequence numbers, the session
 engine's receive window parameter and its published TS.Recent are the
-exceptions, because each is only ever touched one word a cycle. The list heads and the counters replace about
+exceptions, because each is only ever touched one word a cycle. The header
+parameters are in regfiles so that a parameter write never waits for the
+template RAM port. The list heads and the counters replace about
 1,300 and 1,100 flops, and the two session engine regfiles about 2,000.
 Every RAM sits behind
 ``mtoe_ram_sp`` or ``mtoe_ram_1r1w``, and the project provides the

@@ -151,7 +151,8 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
 - AXI4-Lite registers, session readback, counters in a regfile that
   saturate at 32 bits and carry into the high half at 64 bits, with the
   high-half latch, whole-word parameter writes answered once every unit
-  has stored them, and the exception stream with drop counting (`regs`, `host_misc`).
+  has stored them, and the exception stream with drop counting (`regs`,
+  `host_misc`).
 - Reset in mid-traffic on every interface, with the per-session parameter
   copies kept and the message lengths returned to unset
   (`reset_traffic`, `reset_state`, `probe_reset_copies`,
