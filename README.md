@@ -173,7 +173,7 @@ layout table below says otherwise.
 | Receive latency | at most 4 cycles | 3 cycles, and 4 behind a segment's status beat; not measured behind an event the session engine holds back, where the specification's beat timing gives up to 8 (`doc/known_issues.rst`) | `rx_latency`, `rx_rules_timing` |
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports, but 22 to 23 when another session's newer PREFETCH displaced the session's own (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_two_sessions` |
-| Clock, before placement | 333 MHz on ASAP7 | +681 ps setup slack at WC, +1,440 ps at BC (254,484 cells, 31,033 flops, 54 macros) | `make synth` |
+| Clock, before placement | 333 MHz on ASAP7 | +717 ps setup slack at WC, +1,435 ps at BC (250,536 cells, 30,369 flops, 62 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 10 of them at full size (table below); `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
@@ -187,21 +187,21 @@ each unit's worst register or input path at the slow corner:
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
 |---|---|---|---|---|---|
-| `mtoe_conn_mgr` | 3,571 | 406 | 0 | 446 | +681 ps (48) |
+| `mtoe_conn_mgr` | 3,566 | 406 | 0 | 443 | +717 ps (43) |
 | `mtoe_exc` | 5,151 | 645 | 1 | 919 | +1,988 ps (9) |
-| `mtoe_regs` | 6,393 | 1,035 | 0 | 866 | +1,679 ps (16) |
-| `mtoe_rtx_buf` | 34,338 | 2,374 | 35 | 98,500 | +859 ps (36) |
-| `mtoe_rx_deliver` | 22,286 | 3,165 | 0 | 2,890 | +1,863 ps (22) |
-| `mtoe_rx_lookup` | 23,822 | 3,236 | 0 | 3,460 | +1,354 ps (23) |
-| `mtoe_rx_parse` | 9,056 | 1,009 | 0 | 1,150 | +1,358 ps (24) |
-| `mtoe_rx_tcp` | 39,279 | 7,633 | 4 | 8,870 | +1,640 ps (28) |
-| `mtoe_stats` | 3,536 | 501 | 1 | 768 | +1,566 ps (20) |
-| `mtoe_timers` | 20,100 | 2,118 | 8 | 3,150 | +1,615 ps (28) |
-| `mtoe_tx_arb` | 11,515 | 684 | 1 | 1,350 | +1,086 ps (36) |
-| `mtoe_tx_frame` | 18,833 | 2,414 | 1 | 2,700 | +909 ps (35) |
-| `mtoe_tx_spec` | 49,425 | 4,600 | 1 | 6,340 | +859 ps (36) |
-| `mtoe_tx_tmpl` | 7,178 | 1,213 | 2 | 7,690 | +829 ps (34) |
-| Total | 254,484 | 31,033 | 54 | 139,099 | |
+| `mtoe_regs` | 5,722 | 1,035 | 0 | 799 | +1,580 ps (19) |
+| `mtoe_rtx_buf` | 34,479 | 2,374 | 35 | 98,500 | +903 ps (36) |
+| `mtoe_rx_deliver` | 22,185 | 3,165 | 0 | 2,870 | +1,825 ps (22) |
+| `mtoe_rx_lookup` | 23,780 | 3,236 | 0 | 3,410 | +1,350 ps (22) |
+| `mtoe_rx_parse` | 9,119 | 1,009 | 0 | 1,160 | +1,300 ps (24) |
+| `mtoe_rx_tcp` | 39,305 | 7,633 | 4 | 8,870 | +1,450 ps (30) |
+| `mtoe_stats` | 3,624 | 501 | 1 | 774 | +1,506 ps (21) |
+| `mtoe_timers` | 20,416 | 2,118 | 8 | 3,180 | +1,576 ps (30) |
+| `mtoe_tx_arb` | 10,852 | 684 | 1 | 1,290 | +1,053 ps (33) |
+| `mtoe_tx_frame` | 18,623 | 2,414 | 1 | 2,679 | +998 ps (33) |
+| `mtoe_tx_spec` | 50,141 | 4,600 | 1 | 6,370 | +908 ps (36) |
+| `mtoe_tx_tmpl` | 3,572 | 549 | 10 | 7,850 | +969 ps (32) |
+| Total | 250,536 | 30,369 | 62 | 139,115 | |
 
 The frame engine's session selects and SND.NXT writes were reworked
 before this run, which took it from 30,838 cells to the figure above.
@@ -236,8 +236,13 @@ and BC corners:
 
 Cells are counted after synthesis, before the flow's buffering. The
 full-size rows of `mtoe_rx_lookup` and `mtoe_rx_deliver`, and the rows of
-`mtoe_rx_parse`, `mtoe_stats`, `mtoe_exc`, `mtoe_conn_mgr`, `mtoe_regs`
-and `mtoe_tx_tmpl`, ran on RTL of their units that has not changed since.
+`mtoe_rx_parse`, `mtoe_stats`, `mtoe_exc` and `mtoe_conn_mgr`, ran on RTL
+of their units that has not changed since. The `mtoe_regs` row ran before
+parameter writes with a byte strobe low were refused, and the
+`mtoe_tx_tmpl` row before its header parameters moved from the template
+RAM into eight register files. That unit has not been laid out again, and
+synthesized alone at full size it now has 3,564 cells and 10 macros with
++1,542 ps of setup slack at WC before placement.
 The rows of `mtoe_tx_arb` and `mtoe_timers` ran on the current RTL. The
 `mtoe_tx_frame` row ran before the frame engine's header stage took the
 SEQ of a SYN from the arbiter and before its session selects were
