@@ -30,6 +30,9 @@ Rows DR-63 and DR-64 were found in the arbiter's wait counter while
 tracing why ``fair_hold_many`` saw the hold late.
 Rows DR-65 and DR-66 were found by top-level tests of the held parameter
 write and of a SYN under link traffic.
+Rows DR-67 to DR-76 come from a review, worked from the documents alone,
+of the change that stores parameter writes in register files, keeps a
+held PREFETCH, adds ``fs_abort`` and gives overlay entries back per beat.
 Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
@@ -786,3 +789,134 @@ fail, and does.
      - A cut or withdrawn control frame puts the pointer back on its own
        session, so it keeps its turn.
      - ``syn_behind_orders`` on seeds 1 to 4 (failed before the fix)
+   * - DR-67
+     - Session 1's RTO retransmission is read while an order (or a frame
+       held by the MAC) is on the wire, and its segment stays pinned while
+       it waits for the grant. Session 0 then gets its third duplicate ACK.
+       The FAST request needs the reader, but only a PREFETCH gives way to
+       another session's request, and ``fs_abort`` cuts only a frame in
+       flight. The RTO frame cannot be granted either, because no lower
+       class is granted while the FAST request waits. Neither frame ever
+       goes, ``arb_hold`` keeps order starts low after the order's tlast,
+       and the whole transmit side stops until SND.UNA of session 1 moves.
+     - high
+     - Add to the list of found segments let go without a frame: an RTO
+       read of another session that has not been granted when a FAST
+       request needs the reader. Its request stays pending and is read
+       again once the reader is free, and the release is not a cut.
+       ``fast_behind_held`` reaches this case and expects the fast
+       retransmission first, an outcome the written rules do not give.
+     - none yet (``fast_behind_held`` reaches the case)
+   * - DR-68
+     - Session 1's RTO retransmission was cut once (by an order or by an
+       earlier ``fs_abort``) and is on the wire again when session 0's
+       third duplicate ACK comes in. The interface says the fast
+       retransmission cuts that frame, while the cut rule and ``fs_abort``
+       say a frame cut once is not cut again. Under the cut rule the fast
+       retransmission waits for the whole frame, up to 137 beats (1,024
+       bytes of payload), about 290 cycles at 10 Gb/s, and the known issues
+       give only the cut case (11 to 13 cycles).
+     - medium
+     - State that an RTO frame on its attempt after a cut, or granted under
+       a hold, is not cut and the fast retransmission follows its tlast,
+       and list that miss of the loss-recovery target with its bound.
+     - none yet
+   * - DR-69
+     - ``fs_abort`` cuts session 1's RTO retransmission for session 0's
+       fast retransmission. After that frame the RTO retransmission is
+       granted again and cannot be cut. An order started while it is on
+       the wire waits for its tlast, so beat 0 comes up to about 290
+       cycles after the start, while the interface gives 3 to 5 cycles
+       behind any lower-class frame and ``s_start_ready`` stays high.
+     - medium
+     - Hold ``s_start_ready`` low while a frame that cannot be cut is on
+       the wire, so every accepted start keeps the 3 to 5 cycle figure.
+       Otherwise state the wait in the interface and the known issues.
+     - none yet
+   * - DR-70
+     - A late field for beat 20 is taken in the cycle payload beat 20 is
+       accepted, for example in r-2 as the message's last beat. One
+       reading treats the beat as not yet received, so the field is
+       merged and its entry given back in that cycle. The other treats it
+       as received, so the field is ignored with a LATE_STROBE record. The
+       order is SENT either way, but the bytes on the wire and the
+       exception stream differ.
+     - medium
+     - State that a field taken in the cycle its beat is accepted is merged
+       into that beat, as a field for beat 0 in the start cycle already is,
+       and add the case to ``overlay_shared``.
+     - none yet
+   * - DR-71
+     - A late field whose bytes all lie past the message arrives after the
+       order is resolved, or in the deadline cycle. One rule drops such a
+       field whatever its beat with no record, and another raises
+       LATE_STROBE for every field after the resolution. The exception
+       stream and its counter differ.
+     - low
+     - State that every field after the resolution raises LATE_STROBE,
+       and that the silent drop applies only up to the resolution.
+     - none yet
+   * - DR-72
+     - A parameter write for session 3, which owes a RST, is taken while
+       session 5's control-slot build runs and session 3's rebuild is
+       already on ``bld_*`` waiting for the port. ``tmpl_building`` is high
+       from ``bld_valid``, so the write waits for two builds, not the one
+       that the budget counts. Recomputed, ``bvalid`` comes within about
+       80 cycles with ``tready`` low, 286 at 10 Gb/s and 784 whatever the
+       MAC does. All stay inside 200, 300 and 1,300, with 14 cycles of
+       margin left at 10 Gb/s.
+     - low
+     - Correct the budget in the architecture to two builds, or raise
+       ``bld_valid`` only when the template unit can start the build.
+     - none yet
+   * - DR-73
+     - The register map says a parameter write waits past w + 2 only while
+       a build of a session owing a RST runs, but ``rst_unbuilt`` counts a
+       build from ``bld_valid``. If the build of an OPEN held for an owed
+       RST, or a SYN-ACK rebuild held by ``frame_busy``, is already on
+       ``bld_*``, then after an ABORT with the MAC stalled, new parameters
+       and an OPEN, a ``MSG_LEN01`` write of that session is held until the
+       MAC lets the RST go. That breaks the 200-cycle bound with
+       ``tready`` low and blocks every later register write.
+     - medium
+     - Raise ``bld_valid`` only when the build can start (no owed RST for
+       OPEN and BUILD, ``frame_busy`` low for a SYN-slot build), and say so
+       in the ``bld_*`` and ``tmpl_building`` rows.
+     - none yet
+   * - DR-74
+     - With no RST owed, the host writes ``VLAN_TAG`` of a session while
+       that session's OPEN build starts. The interface says only that a
+       build started after the write sees it. Whether the SYN carries the
+       tag when the write is stored in the build's read cycle or later is
+       not given, nor what the regfile returns for a read and a write of
+       one word in the same cycle.
+     - low
+     - State that a build uses the values stored by the edge before its
+       read cycle, which the wrapper gives as old data on a same-cycle
+       read and write, and that a write made while a command of its
+       session is in progress may or may not reach that command's build.
+     - none yet
+   * - DR-75
+     - A parameter write is taken in w and ``rst`` is high from w + 2. The
+       register map keeps it because its response is valid in the first
+       cycle of reset, while the bus rules say no response is pending
+       during reset. A host whose AXI4-Lite master is not reset sees
+       ``bvalid`` in that cycle under one reading and never under the
+       other.
+     - low
+     - Say that ``bvalid`` is low in every reset cycle, so such a write is
+       kept in every unit but never answered.
+     - none yet
+   * - DR-76
+     - Session 0 holds a PREFETCH, session 1's PREFETCH waits, and session
+       2's RTO request takes the reader, so session 0's PREFETCH gives way.
+       Session 1 has no FAST or RTO request, so the exception does not
+       apply, and "the newest" can mean either session 1's request or
+       session 0's re-queued one. Which session's third duplicate ACK then
+       meets the loss-recovery figure differs.
+     - low
+     - State that the waiting entry keeps the PREFETCH whose second
+       duplicate ACK came last, and that a PREFETCH that gives way is
+       dropped unless the entry is empty or its session has a FAST or RTO
+       request of its own.
+     - none yet
