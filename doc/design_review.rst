@@ -800,13 +800,11 @@ fail, and does.
        goes, ``arb_hold`` keeps order starts low after the order's tlast,
        and the whole transmit side stops until SND.UNA of session 1 moves.
      - high
-     - Add to the list of found segments let go without a frame: an RTO
-       read of another session that has not been granted when a FAST
-       request needs the reader. Its request stays pending and is read
-       again once the reader is free, and the release is not a cut.
-       ``fast_behind_held`` reaches this case and expects the fast
-       retransmission first, an outcome the written rules do not give.
-     - none yet (``fast_behind_held`` reaches the case)
+     - Not a fault of the RTL, which already lets a held RTO read go for
+       another session's FAST request, reads it again once the reader is
+       free and counts no cut. The interface now lists this release among
+       the reads let go without a frame.
+     - none yet at the ports
    * - DR-68
      - Session 1's RTO retransmission was cut once (by an order or by an
        earlier ``fs_abort``) and is on the wire again when session 0's
@@ -841,11 +839,12 @@ fail, and does.
        as received, so the field is ignored with a LATE_STROBE record. The
        order is SENT either way, but the bytes on the wire and the
        exception stream differ.
-     - medium
-     - State that a field taken in the cycle its beat is accepted is merged
-       into that beat, as a field for beat 0 in the start cycle already is,
-       and add the case to ``overlay_shared``.
-     - none yet
+     - none
+     - The interface already gives this case under Where requests meet (a
+       late field and its payload beat in one cycle: the late field's bytes
+       win), so the field is merged.
+     - ``overlay_shared`` (a field for beat 16 in the cycle beat 16 is
+       accepted)
    * - DR-71
      - A late field whose bytes all lie past the message arrives after the
        order is resolved, or in the deadline cycle. One rule drops such a

@@ -1495,6 +1495,10 @@ without a frame, so every pin is released:
 * The read was a PREFETCH, and a FAST or RTO request of another session
   needs the reader. A PREFETCH that gave way to another session's
   retransmission is read again once the reader is free.
+* The read was an RTO retransmission that has not been granted, and a
+  FAST request of another session needs the reader. The RTO request stays
+  pending and is read again once the reader is free, and the release is
+  not a cut.
 
 One read is in progress at a time. A PREFETCH of another session does
 not take the reader from a held one. It waits and is read once the reader
