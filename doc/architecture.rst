@@ -561,14 +561,18 @@ Several list operations can meet, and these rules order them:
   while a splice of that session is between its read and its write, and
   an append to a list that reclaim has just emptied sets both head and
   tail.
-* The segment being read for retransmission is pinned, and reclaim
-  leaves it alone until its frame ends.
+* A segment read for retransmission is pinned, and reclaim leaves it
+  alone until its frame ends or the arbiter lets it go. Two can be pinned,
+  the one being streamed and one read behind it, and each pins the head
+  of its own session.
 * Each session has an open bit, set by OPEN and cleared when the session
   engine returns the whole list on close, RST or abort. An append that
   reaches a session whose bit is clear goes straight to the free list, so
   a commit that crosses the reset of its connection cannot strand pages.
-* A list return waits while a splice of its session is in flight and
-  while a retransmission of that session has a segment pinned.
+* A list return waits while a splice of its session is in flight. The
+  list of a session with a pinned segment is detached and freed once that
+  pin drops. One detached list waits at a time, so the return of a second
+  pinned session waits until the first has been freed.
 
 Sequencer and head regfile
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -996,10 +1000,14 @@ Behind a live order the count starts at the order's tlast, and the order
 start is held while the fast retransmission waits. When two sessions are
 in recovery, the PREFETCH of the one that reached its second duplicate ACK
 first keeps the reader, and the other's waits until the reader is free.
-Another session's RTO retransmission on the wire is cut too, with
-``fs_abort`` because no frame can be launched yet. The buffer holds one
-segment at a time, so the fast retransmission is read only after the cut
-beat has been taken, and it misses the 2-cycle figure in this case.
+Another session's RTO retransmission on the wire is cut too. The buffer
+answers a read while another segment streams and pins it behind that
+segment, so the fast retransmission's PREFETCH (or, without one, the FAST
+itself) is read while the RTO frame is on the wire. Its launch then cuts
+that frame as an order would, and its beat 0 follows the cut beat by one
+cycle. The cut frame's ``rr_done`` releases its pin, and the fast
+retransmission's payload streams from the buffer during its header
+beats.
 
 Held parameter write
 ~~~~~~~~~~~~~~~~~~~~

@@ -1483,12 +1483,17 @@ Retransmission reads
 ``mtoe_tx_arb`` asks the buffer for a segment with ``rr_req_*``
 (valid/ready, session and the SND.UNA the request was decided on). The
 buffer finds the first segment of the session that ends beyond that value,
-pins it, and answers once with ``rr_desc_*``. When a segment was found,
-its payload follows on ``rr_data`` (valid/ready) from beat 0.
-``mtoe_tx_frame`` pulses ``rr_done`` in the cycle after the retransmission
-frame ends, whole or cut, and the buffer unpins the segment and stops its
-data stream. ``rr_done`` also pulses when the arbiter lets a found segment go
-without a frame, so every pin is released:
+pins it, and answers once with ``rr_desc_*``. It holds up to two pins. The
+older one streams its payload on ``rr_data`` (valid/ready) from beat 0,
+and a segment found while another one streams waits behind it and streams
+from beat 0 once that one is released. ``mtoe_tx_frame`` pulses
+``rr_done`` in the cycle after a retransmission frame ends, whole or cut,
+and the buffer unpins the older segment and stops its data stream. The
+arbiter also lets a found segment go without a frame, so every pin is
+released. It does so with ``rr_done`` (through the frame engine's
+``fs_rr_release``) when no retransmission frame stays open, and otherwise
+with ``rr_drop``, which unpins the newer segment. It lets a segment go in
+these cases:
 
 * The published state of the session shows CLOSED. This includes a read
   answered after the close, and a retransmission that was withdrawn and
@@ -1498,12 +1503,17 @@ without a frame, so every pin is released:
   needs the reader. A PREFETCH that gave way to another session's
   retransmission is read again once the reader is free.
 
-One read is in progress at a time. A PREFETCH of another session does
-not take the reader from a held one. It waits and is read once the reader
-is free, for example after the held session's fast retransmission has
-ended. One PREFETCH waits at a time, the newest, except that a PREFETCH
-giving way to another session's retransmission replaces a waiting one
-whose session has a FAST or RTO request of its own.
+One read is in progress at a time, and the arbiter holds one descriptor.
+A read starts only while at most one retransmission frame is open, and
+never for a session with an open frame or a pinned segment. So the fast
+retransmission of one session is read while another session's RTO
+retransmission is on the wire, and its launch cuts that frame. A PREFETCH
+of another session does not take the reader from a held one. It waits and
+is read once the reader is free, for example after the held session's
+fast retransmission has been granted. One PREFETCH waits at a time, the
+newest, except that a PREFETCH giving way to another session's
+retransmission replaces a waiting one whose session has a FAST or RTO
+request of its own.
 
 Inside the transmit path, ``tr_*`` reads the template RAM (data one cycle
 after the address). Every slot other than SYN reads the control template,
@@ -1522,10 +1532,10 @@ low and the register block holds the write until it is taken.
 
 ``fs_*`` passes the next frame from the arbiter to the frame engine.
 ``fs_abort`` asks the frame engine to cut the RTO retransmission in flight
-without a new frame, as a launch of a higher class would. The arbiter
-holds it while a fast retransmission of another session waits and that
-frame has not ended, and the frame engine cuts only a frame granted
-cuttable. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+without a new frame, as a launch of a higher class would, and the frame
+engine cuts only a frame granted cuttable. The arbiter holds it low,
+because a fast retransmission is read while that frame runs and its own
+launch makes the cut. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 

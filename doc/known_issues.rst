@@ -11,17 +11,9 @@ other.
 Failing tests
 -------------
 
-Every unit testbench passes. Four rows of ``dv/tests/tests.txt`` are
+Every unit testbench passes. Three rows of ``dv/tests/tests.txt`` are
 expected to fail: one because its stimulus does not reach the case it
-measures, one on the loss-recovery figure behind another session's RTO
-retransmission, and two on faults at the register path:
-
-* ``fast_cuts_rto`` with seed 1. Session A's fast retransmission cuts
-  session B's RTO retransmission on the wire and goes out before B's
-  frame is sent again, as the class order asks, but its beat 0 comes 25
-  to 28 cycles after the last beat of A's third duplicate ACK, against the
-  16 that the testbench allows at the ports, because the buffer reads one
-  segment at a time (under Targets not yet met or not measured).
+measures, and two on faults at the register path:
 
 * ``rx_latency_held`` with seed 1 tries to measure the first-byte latency
   behind a held-back event. It launches an order on each of 31 sessions
@@ -239,24 +231,24 @@ Targets not yet met or not measured
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
   cycles from the last beat of the third duplicate ACK, because the parser
   and the session engine come first (``loss_recovery``).
-* The loss-recovery target is missed when the fast retransmission has to
-  cut another session's RTO retransmission. The buffer reads one segment
-  at a time and keeps it pinned until its frame ends, so the arbiter has
-  the RTO frame cut first and reads the fast retransmission's segment only
-  after the cut beat has been taken. In ``dv/unit/tx_ctrl``, whose model
-  buffer answers a read in 4 cycles, beat 0 comes 10 cycles after the cut
-  beat and 11 to 13 cycles after the FAST request, against 2. Meeting the
-  target here needs a second descriptor slot in the buffer with its own
-  pin and the payload stream opened at the grant, as the
-  selective-acknowledgement design plans for its pass slots.
+* When the fast retransmission cuts another session's RTO
+  retransmission, its beat 0 follows the cut beat by one cycle, but the
+  cut beat itself waits for the MAC to take the beat already presented.
+  At 10 Gb/s pacing beat 0 comes 11 to 15 cycles after the last beat of
+  the third duplicate ACK (``fast_cuts_rto``, 12 samples), against 10 to
+  11 with no frame to cut and the 16 that the testbench allows. In
+  ``dv/unit/tx_ctrl`` it comes 2 to 6 cycles after the FAST request when
+  the PREFETCH was read during the RTO frame, depending on the MAC's
+  pacing, and 9 to 12 cycles without a PREFETCH, because the read then
+  starts at the FAST.
 * One descriptor is held at a time, so of two sessions whose second
   duplicate ACKs interleave, the one that prefetched first keeps the
   reader. If the other reaches its third duplicate ACK first, its fast
   retransmission waits for a read of its own (about 12 cycles, as the
   displaced PREFETCH cost before it was kept), and the first session's
-  PREFETCH is read again after that frame. ``dv/unit/tx_ctrl`` runs this
-  order and checks only the first session's figure, and no top-level test
-  has it.
+  PREFETCH is read again once that one is granted. ``dv/unit/tx_ctrl``
+  runs this order and checks only the first session's figure, and no
+  top-level test has it.
 * The fuzz target of 200,000 frames is checked outside CI, by
   ``make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"``. Seeds 1, 2 and 3 each
   pass 200,000 frames on the current RTL. CI runs seeds 1 and 2 at 15,000

@@ -52,6 +52,7 @@ module mtoe_rtx_buf #(
     input  wire                    rr_data_ready,
     output wire [`MTOE_DATA_W-1:0] rr_data,
     input  wire                    rr_done,
+    input  wire                    rr_drop,
 
     // Published state
     output wire [SESSIONS*`MTOE_PAGE_CNT_W-1:0] buf_pages_used,
@@ -99,6 +100,7 @@ module mtoe_rtx_buf #(
       .rr_desc_sum      (rr_desc_sum),
       .rr_desc_type     (rr_desc_type),
       .rr_done          (rr_done),
+      .rr_drop          (rr_drop),
       .rsv_pages        (rsv_pages),
       .rd_start         (rd_start),
       .rd_len           (rd_len),

@@ -53,6 +53,7 @@ module mtoe_rtx_buf_list #(
     output wire [`MTOE_CSUM_W-1:0] rr_desc_sum,
     output wire [`MTOE_TYPE_W-1:0] rr_desc_type,
     input  wire                    rr_done,
+    input  wire                    rr_drop,
 
     // Pages for the payload path
     output wire [`MTOE_SEG_PAGES_MAX*PAGE_W-1:0] rsv_pages,
@@ -151,10 +152,7 @@ module mtoe_rtx_buf_list #(
   reg [PAGE_W-1:0] detach_tail_reg;
   reg [CNT_W-1:0] detach_count_reg;
 
-  // Pinned segment and the request in progress
-  reg pin_valid_reg;
-  wire pin_valid_next;
-  reg [SESSIONS-1:0] pin_block_reg;
+  // Request in progress
   reg [RR_W-1:0] rr_state_reg;
   wire [RR_W-1:0] rr_state_next;
   reg [SESSION_W-1:0] rr_session_reg;
@@ -179,8 +177,17 @@ module mtoe_rtx_buf_list #(
   reg [SEQ_W-1:0] desc_seq_reg;
   reg [REC_COUNT_LSB-1:0] desc_rec_reg;
   reg rd_start_reg;
-  reg [PAGE_W-1:0] rd_page_reg[0:SEG_PAGES-1];
-  reg [SEG_PAGES-1:0] rd_page_valid_reg;
+
+  // Two pinned segments, the streamed one (front) and one read behind it.
+  // rr_done releases the front and rr_drop the other.
+  reg [1:0] slot_valid_reg;
+  reg front_reg;
+  reg walk_slot_reg;
+  reg detach_slot_reg;
+  reg [SESSIONS-1:0] slot_block_reg[0:1];
+  reg [LEN_W-1:0] slot_len_reg[0:1];
+  reg [PAGE_W-1:0] slot_page_reg[0:1][0:SEG_PAGES-1];
+  reg [SEG_PAGES-1:0] slot_page_valid_reg[0:1];
 
   // Pickers and published state
   reg [SESSION_W-1:0] reclaim_pick_reg;
@@ -267,7 +274,17 @@ module mtoe_rtx_buf_list #(
   wire [SEQ_W-1:0] rdata_left = sq_dist_reg - {{(SEQ_W - LEN_W) {1'b0}}, rdata_len};
 
   // The pin is the head of its session until the list is closed and detached
-  wire [SESSIONS-1:0] pin_block = pin_block_reg;
+  wire [SESSIONS-1:0] pin_block = slot_block_reg[0] | slot_block_reg[1];
+
+  // Pins after this cycle's releases
+  wire front_held = slot_valid_reg[front_reg];
+  wire back_held = slot_valid_reg[!front_reg] && !rr_drop;
+  wire promote = rr_done && back_held;
+  wire front_after = promote ? 1'b1 : (front_held && !rr_done);
+  wire front_next = promote ? !front_reg : front_reg;
+  wire new_slot = front_after ? !front_next : front_next;
+  wire detach_pinned = slot_valid_reg[detach_slot_reg];
+  wire detach_which = slot_block_reg[1][sq_session_reg];
 
   wire [FREE_W-1:0] never_used = PAGES_TOTAL - high_water_reg;
   wire pages_left = (free_len_reg != {FREE_W{1'b0}}) || (never_used != {FREE_W{1'b0}});
@@ -294,7 +311,6 @@ module mtoe_rtx_buf_list #(
       .rr_req_valid      (rr_req_valid),
       .rr_req_ready      (rr_req_ready),
       .rr_req_session    (rr_req_session),
-      .rr_done           (rr_done),
       .sq_state          (sq_state_reg),
       .sq_lookup         (sq_lookup_reg),
       .sq_session        (sq_session_reg),
@@ -306,7 +322,7 @@ module mtoe_rtx_buf_list #(
       .sq_pages          (sq_pages),
       .rr_state          (rr_state_reg),
       .rr_session        (rr_session_reg),
-      .pin_valid         (pin_valid_reg),
+      .detach_pinned     (detach_pinned),
       .pin_block         (pin_block),
       .is_open           (open_reg),
       .reclaim_pend      (reclaim_pend_reg),
@@ -346,7 +362,6 @@ module mtoe_rtx_buf_list #(
       .reclaim_target    (reclaim_target),
       .sq_state_next     (sq_state_next),
       .rr_state_next     (rr_state_next),
-      .pin_valid_next    (pin_valid_next),
       .open_next         (open_next),
       .reclaim_pend_next (reclaim_pend_next),
       .close_pend_next   (close_pend_next),
@@ -391,21 +406,24 @@ module mtoe_rtx_buf_list #(
   // Sequencer registers
   always @(posedge clk) begin
     if (rst) begin
-      sq_state_reg      <= SQ_IDLE;
-      open_reg          <= {SESSIONS{1'b0}};
-      reclaim_pend_reg  <= {SESSIONS{1'b0}};
-      close_pend_reg    <= {SESSIONS{1'b0}};
-      free_len_reg      <= {FREE_W{1'b0}};
-      high_water_reg    <= {FREE_W{1'b0}};
-      rsv_count_reg     <= {SEG_W{1'b0}};
-      commit_valid_reg  <= 1'b0;
-      detach_valid_reg  <= 1'b0;
-      pin_valid_reg     <= 1'b0;
-      pin_block_reg     <= {SESSIONS{1'b0}};
-      rr_state_reg      <= RR_IDLE;
-      desc_valid_reg    <= 1'b0;
-      rd_start_reg      <= 1'b0;
-      rd_page_valid_reg <= {SEG_PAGES{1'b0}};
+      sq_state_reg           <= SQ_IDLE;
+      open_reg               <= {SESSIONS{1'b0}};
+      reclaim_pend_reg       <= {SESSIONS{1'b0}};
+      close_pend_reg         <= {SESSIONS{1'b0}};
+      free_len_reg           <= {FREE_W{1'b0}};
+      high_water_reg         <= {FREE_W{1'b0}};
+      rsv_count_reg          <= {SEG_W{1'b0}};
+      commit_valid_reg       <= 1'b0;
+      detach_valid_reg       <= 1'b0;
+      slot_valid_reg         <= 2'b00;
+      front_reg              <= 1'b0;
+      slot_block_reg[0]      <= {SESSIONS{1'b0}};
+      slot_block_reg[1]      <= {SESSIONS{1'b0}};
+      slot_page_valid_reg[0] <= {SEG_PAGES{1'b0}};
+      slot_page_valid_reg[1] <= {SEG_PAGES{1'b0}};
+      rr_state_reg           <= RR_IDLE;
+      desc_valid_reg         <= 1'b0;
+      rd_start_reg           <= 1'b0;
       for (i = 0; i < SESSIONS; i = i + 1) begin
         used_reg[i] <= {CNT_W{1'b0}};
       end
@@ -419,22 +437,32 @@ module mtoe_rtx_buf_list #(
       rsv_count_reg    <= rsv_count_next;
       commit_valid_reg <= commit_valid_next;
       detach_valid_reg <= detach_valid_next;
-      pin_valid_reg    <= pin_valid_next;
+      front_reg        <= front_next;
+      if (rr_done) begin
+        slot_valid_reg[front_reg] <= 1'b0;
+        slot_block_reg[front_reg] <= {SESSIONS{1'b0}};
+      end
+      if (rr_drop) begin
+        slot_valid_reg[!front_reg] <= 1'b0;
+        slot_block_reg[!front_reg] <= {SESSIONS{1'b0}};
+      end
+      if (ev_detach) begin
+        slot_block_reg[detach_which] <= {SESSIONS{1'b0}};
+      end
       if (lookup_found) begin
-        pin_block_reg <= {{(SESSIONS - 1) {1'b0}}, 1'b1} << rr_s;
-      end else if (ev_detach || !pin_valid_next) begin
-        pin_block_reg <= {SESSIONS{1'b0}};
+        slot_valid_reg[new_slot] <= 1'b1;
+        slot_block_reg[new_slot] <= {{(SESSIONS - 1) {1'b0}}, 1'b1} << rr_s;
       end
       rr_state_reg   <= rr_state_next;
       desc_valid_reg <= ev_lookup;
-      rd_start_reg   <= lookup_found;
+      rd_start_reg   <= (lookup_found && !front_after) || promote;
       if (used_we) begin
         used_reg[sess_index] <= used_wdata;
       end
       if (lookup_found) begin
-        rd_page_valid_reg <= (sq_count > 3'd1) ? 4'b0011 : 4'b0001;
+        slot_page_valid_reg[new_slot] <= (sq_count > 3'd1) ? 4'b0011 : 4'b0001;
       end else if ((sq_state_reg == SQ_WALK_DATA) && sq_lookup_reg) begin
-        rd_page_valid_reg[sq_index_reg[1:0]+1'b1] <= 1'b1;
+        slot_page_valid_reg[walk_slot_reg][sq_index_reg[1:0]+1'b1] <= 1'b1;
       end
     end
   end
@@ -467,6 +495,7 @@ module mtoe_rtx_buf_list #(
 
     // closed list
     if (ev_detach) begin
+      detach_slot_reg  <= detach_which;
       detach_head_reg  <= srec_head;
       detach_tail_reg  <= tail_reg[sess_index];
       detach_count_reg <= used_reg[sess_index];
@@ -502,15 +531,17 @@ module mtoe_rtx_buf_list #(
 
     // lookup answer
     if (ev_lookup) begin
-      desc_found_reg <= pin_valid_next && !pin_valid_reg;
+      desc_found_reg <= lookup_found;
       desc_seq_reg   <= sq_seq_reg;
       desc_rec_reg   <= sq_rec_reg[REC_COUNT_LSB-1:0];
     end
     if (lookup_found) begin
-      rd_page_reg[0] <= sq_page_reg[0];
-      rd_page_reg[1] <= sq_page_reg[1];
+      walk_slot_reg <= new_slot;
+      slot_len_reg[new_slot] <= sq_rec_reg[REC_LEN_LSB+:LEN_W];
+      slot_page_reg[new_slot][0] <= sq_page_reg[0];
+      slot_page_reg[new_slot][1] <= sq_page_reg[1];
     end else if ((sq_state_reg == SQ_WALK_DATA) && sq_lookup_reg) begin
-      rd_page_reg[sq_index_reg[1:0]+1'b1] <= link_rdata;
+      slot_page_reg[walk_slot_reg][sq_index_reg[1:0]+1'b1] <= link_rdata;
     end
   end
 
@@ -630,11 +661,11 @@ module mtoe_rtx_buf_list #(
     end
     for (g = 0; g < SEG_PAGES; g = g + 1) begin : g_pages
       assign rsv_pages[g*PAGE_W+:PAGE_W] = rsv_page_reg[g];
-      assign rd_pages[g*PAGE_W+:PAGE_W]  = rd_page_reg[g];
+      assign rd_pages[g*PAGE_W+:PAGE_W]  = slot_page_reg[front_reg][g];
     end
   endgenerate
 
-  assign rr_req_ready   = (rr_state_reg == RR_IDLE) && !rst;
+  assign rr_req_ready   = (rr_state_reg == RR_IDLE) && !slot_valid_reg[!front_reg] && !rst;
   assign rr_desc_valid  = desc_valid_reg;
   assign rr_desc_found  = desc_found_reg;
   assign rr_desc_seq    = desc_seq_reg;
@@ -642,8 +673,8 @@ module mtoe_rtx_buf_list #(
   assign rr_desc_sum    = desc_rec_reg[REC_SUM_LSB+:SUM_W];
   assign rr_desc_type   = desc_rec_reg[REC_TYPE_LSB+:TYPE_W];
   assign rd_start       = rd_start_reg;
-  assign rd_len         = desc_rec_reg[REC_LEN_LSB+:LEN_W];
-  assign rd_page_valid  = rd_page_valid_reg;
+  assign rd_len         = slot_len_reg[front_reg];
+  assign rd_page_valid  = slot_page_valid_reg[front_reg];
   assign buf_free_pages = free_pages_reg;
   assign buf_rsv_ready  = rsv_ready_reg;
 

@@ -22,7 +22,6 @@ module mtoe_rtx_buf_seq #(
     input wire                 rr_req_valid,
     input wire                 rr_req_ready,
     input wire [SESSION_W-1:0] rr_req_session,
-    input wire                 rr_done,
 
     // Sequencer and request state
     input wire [                               3:0] sq_state,
@@ -36,7 +35,7 @@ module mtoe_rtx_buf_seq #(
     input wire [(`MTOE_SEG_PAGES_MAX+1)*PAGE_W-1:0] sq_pages,
     input wire [                               1:0] rr_state,
     input wire [                     SESSION_W-1:0] rr_session,
-    input wire                                      pin_valid,
+    input wire                                      detach_pinned,
     input wire [                      SESSIONS-1:0] pin_block,
 
     // Session lists
@@ -92,7 +91,6 @@ module mtoe_rtx_buf_seq #(
     // Next state
     output reg  [                           3:0] sq_state_next,
     output reg  [                           1:0] rr_state_next,
-    output reg                                   pin_valid_next,
     output reg  [                  SESSIONS-1:0] open_next,
     output reg  [                  SESSIONS-1:0] reclaim_pend_next,
     output reg  [                  SESSIONS-1:0] close_pend_next,
@@ -160,7 +158,6 @@ module mtoe_rtx_buf_seq #(
   localparam SQ_CLOSE = 4'd8;
   localparam RR_IDLE = 2'd0;
   localparam RR_WAIT = 2'd1;
-  localparam RR_STREAM = 2'd2;
 
   localparam [SEG_W-1:0] SEG_FULL = SEG_PAGES;
 
@@ -190,9 +187,11 @@ module mtoe_rtx_buf_seq #(
   endgenerate
 
   // Operation eligibility in the idle sequencer
-  wire close_ok = close_pend[close_pick] && close_any;
-  wire go_detach_free = detach_valid && !pin_valid;
-  wire go_commit_close = commit_valid && close_pend[commit_session];
+  // One detached list at a time, so a second pinned close waits for it
+  wire close_ok = close_pend[close_pick] && close_any && !(detach_valid && pin_block[close_pick]);
+  wire go_detach_free = detach_valid && !detach_pinned;
+  wire go_commit_close = commit_valid && close_pend[commit_session] &&
+      !(detach_valid && pin_block[commit_session]);
   wire go_commit = commit_valid && !close_pend[commit_session];
   wire go_lookup = (rr_state == RR_WAIT) && !reclaim_pend[rr_session] && !close_pend[rr_session] &&
       !detach_valid && !capture_valid;
@@ -225,7 +224,6 @@ module mtoe_rtx_buf_seq #(
     commit_valid_next  = commit_valid;
     commit_killed_next = commit_killed;
     detach_valid_next  = detach_valid;
-    pin_valid_next     = pin_valid;
     rr_state_next      = rr_state;
     j                  = 0;
     for (i = 0; i < SEG_PAGES; i = i + 1) begin
@@ -388,9 +386,8 @@ module mtoe_rtx_buf_seq #(
         if (sq_lookup) begin
           ev_lookup = 1'b1;
           if (sq_beyond) begin
-            pin_valid_next = 1'b1;
-            rr_state_next  = RR_STREAM;
-            sq_state_next  = (sq_count > 3'd2) ? SQ_WALK_READ : SQ_IDLE;
+            rr_state_next = RR_IDLE;
+            sq_state_next = (sq_count > 3'd2) ? SQ_WALK_READ : SQ_IDLE;
           end else begin
             rr_state_next = RR_IDLE;
             sq_state_next = SQ_IDLE;
@@ -485,10 +482,6 @@ module mtoe_rtx_buf_seq #(
     if (rr_req_valid && rr_req_ready) begin
       rr_state_next                     = RR_WAIT;
       reclaim_pend_next[rr_req_session] = 1'b1;
-    end
-    if (rr_done && (rr_state == RR_STREAM)) begin
-      rr_state_next  = RR_IDLE;
-      pin_valid_next = 1'b0;
     end
   end
 

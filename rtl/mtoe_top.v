@@ -351,6 +351,7 @@ module mtoe_top #(
   wire                               rr_data_ready;
   wire [           `MTOE_DATA_W-1:0] rr_data;
   wire                               rr_done;
+  wire                               rr_drop;
 
   // Template reads
   wire                               tr_en;
@@ -960,6 +961,7 @@ module mtoe_top #(
       .rr_data_ready    (rr_data_ready),
       .rr_data          (rr_data),
       .rr_done          (rr_done),
+      .rr_drop          (rr_drop),
       .buf_pages_used   (buf_pages_used),
       .buf_free_pages   (buf_free_pages),
       .buf_rsv_ready    (buf_rsv_ready)
@@ -1041,6 +1043,7 @@ module mtoe_top #(
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
+      .rr_drop       (rr_drop),
       .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),

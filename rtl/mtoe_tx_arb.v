@@ -66,6 +66,7 @@ module mtoe_tx_arb #(
     output wire                     fs_cut,
     output wire                     fs_cuttable,
     output wire                     fs_rr_release,
+    output wire                     rr_drop,
     output wire                     fs_abort,
     input  wire                     fs_end_valid,
     input  wire [    SESSION_W-1:0] fs_end_session,
@@ -100,7 +101,6 @@ module mtoe_tx_arb #(
   localparam [RD_W-1:0] RD_REQ = 3'd1;
   localparam [RD_W-1:0] RD_WAIT = 3'd2;
   localparam [RD_W-1:0] RD_HOLD = 3'd3;
-  localparam [RD_W-1:0] RD_RUN = 3'd4;
 
   function [SESSION_W-1:0] first_one;
     input [SESSIONS-1:0] bits;
@@ -319,13 +319,29 @@ module mtoe_tx_arb #(
   reg [`MTOE_CSUM_W-1:0] d_sum_reg;
   reg [`MTOE_TYPE_W-1:0] d_type_reg;
 
+  // Retransmission frames granted and not yet ended, oldest first. Each
+  // keeps its segment pinned in the buffer, and the reader may hold one
+  // more, so a read starts only while at most one of them is open.
+  reg run0_valid_reg;
+  reg run1_valid_reg;
+  reg [SESSION_W-1:0] run0_session_reg;
+  reg [SESSION_W-1:0] run1_session_reg;
+  reg run0_fast_reg;
+  reg run1_fast_reg;
+  reg run0_rto_reg;
+  reg run1_rto_reg;
+  wire [SESSIONS-1:0] run_bits =
+      (run0_valid_reg ? ({{(SESSIONS - 1) {1'b0}}, 1'b1} << run0_session_reg) : {SESSIONS{1'b0}}) |
+      (run1_valid_reg ? ({{(SESSIONS - 1) {1'b0}}, 1'b1} << run1_session_reg) : {SESSIONS{1'b0}});
+
   wire pref_now = rtx_valid && (rtx_kind == `MTOE_RTX_PREFETCH);
   wire [SESSION_W-1:0] rs = rd_session_reg;
   wire [SESSIONS-1:0] rd_onehot = {{(SESSIONS - 1) {1'b0}}, 1'b1} << rs;
   wire want_fast = fast_pend_reg[rs] || (fast_now && rtx_session == rs);
   wire want_rto = rto_pend_reg[rs];
-  wire other_fast = (|(fast_pend_reg & ~rd_onehot)) || (fast_now && rtx_session != rs);
-  wire other_rto = |(rto_pend_reg & ~rd_onehot);
+  wire other_fast = (|(fast_pend_reg & ~rd_onehot & ~run_bits)) ||
+      (fast_now && rtx_session != rs && !run_bits[rtx_session]);
+  wire other_rto = |(rto_pend_reg & ~rd_onehot & ~run_bits);
   wire [SESSION_W-1:0] una_session;
   wire [`MTOE_SEQ_W-1:0] una_now = tcp_snd_una[una_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
   wire stale = (una_now != rd_una_reg);
@@ -338,15 +354,16 @@ module mtoe_tx_arb #(
       (unused_pref && other_rto));
   wire rtx_offer = holding && !rd_release && (want_fast || want_rto);
 
-  wire [SESSIONS-1:0] fast_pick_bits = fast_pend_reg;
-  wire [SESSIONS-1:0] rto_pick_bits = rto_pend_reg;
+  wire [SESSIONS-1:0] fast_pick_bits = fast_pend_reg & ~run_bits;
+  wire [SESSIONS-1:0] rto_pick_bits = rto_pend_reg & ~run_bits;
+  wire pref_ok = pref_valid_reg && !run_bits[pref_session_reg];
   wire [SESSION_W-1:0] next_rd_session = (|fast_pick_bits) ? first_one(
       fast_pick_bits
   ) : (|rto_pick_bits) ? first_one(
       rto_pick_bits
   ) : pref_session_reg;
-  wire rd_start = (rd_state_reg == RD_IDLE) && ((|fast_pick_bits) || (|rto_pick_bits) ||
-      pref_valid_reg);
+  wire rd_start = (rd_state_reg == RD_IDLE) && !run1_valid_reg &&
+      ((|fast_pick_bits) || (|rto_pick_bits) || pref_ok);
   wire pref_covered = pref_valid_reg && (fast_pend_reg[pref_session_reg] ||
       rto_pend_reg[pref_session_reg] || ((fast_now || rto_now) && rtx_session == pref_session_reg));
 
@@ -391,7 +408,22 @@ module mtoe_tx_arb #(
   assign fs_cut = rtx_offer;
   assign fs_cuttable = !starved && !(start_held && rtx_offer && want_fast) &&
       (rtx_offer ? !rtx_cut_once_reg[rs] : !ctl_cut_once_reg[cs]);
-  assign fs_rr_release = rd_release;
+  // A held segment let go while a frame stays open is the buffer's newer
+  // pin, otherwise its only one
+  wire end_rtx;
+  wire run_after = run1_valid_reg || (run0_valid_reg && !end_rtx);
+  reg  rr_drop_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rr_drop_reg <= 1'b0;
+    end else begin
+      rr_drop_reg <= rd_release && run_after;
+    end
+  end
+
+  assign fs_rr_release = rd_release && !run_after;
+  assign rr_drop = rr_drop_reg;
 
   wire grant = fs_valid && fs_ready;
   wire rtx_grant = grant && rtx_offer;
@@ -406,8 +438,6 @@ module mtoe_tx_arb #(
   reg [`MTOE_CTL_W-1:0] inf_kind_reg;
   reg inf_ack_reg;
   reg inf_closed_reg;
-  reg inf_fast_reg;
-  reg inf_rto_reg;
 
   always @(posedge clk) begin
     if (ctl_grant) begin
@@ -416,22 +446,18 @@ module mtoe_tx_arb #(
       inf_ack_reg     <= ack_reg[cs] && c_flags[`MTOE_FLAG_ACK];
       inf_closed_reg  <= closed[cs];
     end
-    if (rtx_grant) begin
-      inf_fast_reg <= fast_pend_reg[rs] || fast_now;
-      inf_rto_reg  <= rto_pend_reg[rs];
-    end
   end
 
-  // A FAST of another session cuts the RTO retransmission on the wire, since
-  // its own read has to wait for that frame's pin to drop. The frame engine
-  // cuts only a frame granted cuttable, so cut-once still holds.
-  assign fs_abort = (rd_state_reg == RD_RUN) && !inf_fast_reg && other_fast;
+  // A FAST of another session is read while an RTO retransmission is on
+  // the wire, and its own launch cuts that frame, so no cut without a launch
+  // is asked for
+  assign fs_abort = 1'b0;
 
   // A RST granted while CLOSED whose session has been opened again by its
   // end belongs to the old connection, so it is neither restored nor counted
   // as a cut of the new one
   wire end_ctl = fs_end_valid && is_ctl_kind(fs_end_kind);
-  wire end_rtx = fs_end_valid && !is_ctl_kind(fs_end_kind) && (fs_end_kind != `MTOE_STX_ORDER);
+  assign end_rtx = fs_end_valid && !is_ctl_kind(fs_end_kind) && (fs_end_kind != `MTOE_STX_ORDER);
   wire end_reopened = inf_closed_reg && !closed[inf_session_reg] &&
       (fs_end_session == inf_session_reg);
   wire ctl_restore = end_ctl && fs_end_cut && !end_reopened;
@@ -554,7 +580,7 @@ module mtoe_tx_arb #(
   wire none_found = (rd_state_reg == RD_WAIT) && rr_desc_valid && !rr_desc_found;
   wire [SESSIONS-1:0] rtx_clear_bit = ((rtx_grant || none_found) ? rd_onehot : {SESSIONS{1'b0}}) |
       closed;
-  wire [SESSIONS-1:0] rtx_restore_bit = rtx_restore ? rd_onehot : {SESSIONS{1'b0}};
+  wire [SESSIONS-1:0] rtx_restore_bit = rtx_restore ? (one << fs_end_session) : {SESSIONS{1'b0}};
 
   // The cut-once bit goes with the request, so it is dropped when nothing is
   // left to resend or the session closes
@@ -578,9 +604,9 @@ module mtoe_tx_arb #(
       rtx_cut_once_reg <= {SESSIONS{1'b0}};
     end else begin
       fast_pend_reg <= (fast_pend_reg | (fast_now ? rtx_set_bit : {SESSIONS{1'b0}}) |
-          (inf_fast_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
+          (run0_fast_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
       rto_pend_reg <= (rto_pend_reg | (rto_now ? rtx_set_bit : {SESSIONS{1'b0}}) |
-          (inf_rto_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
+          (run0_rto_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
       rtx_cut_once_reg <= rtx_cut_once_next;
     end
   end
@@ -600,7 +626,7 @@ module mtoe_tx_arb #(
       end else if (pref_yield && (!pref_valid_reg || pref_covered)) begin
         pref_valid_reg   <= 1'b1;
         pref_session_reg <= rs;
-      end else if (rd_start && (next_rd_session == pref_session_reg)) begin
+      end else if (rd_start && pref_ok && (next_rd_session == pref_session_reg)) begin
         pref_valid_reg <= 1'b0;
       end
 
@@ -630,16 +656,44 @@ module mtoe_tx_arb #(
           if (rd_release) begin
             rd_state_reg <= RD_IDLE;
           end else if (rtx_grant) begin
-            rd_state_reg <= RD_RUN;
-          end
-        end
-        RD_RUN: begin
-          if (end_rtx) begin
             rd_state_reg <= RD_IDLE;
           end
         end
         default: rd_state_reg <= RD_IDLE;
       endcase
+    end
+  end
+
+  // Run queue
+  wire run_pop = end_rtx && run0_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      run0_valid_reg <= 1'b0;
+      run1_valid_reg <= 1'b0;
+    end else begin
+      if (run_pop) begin
+        run0_valid_reg   <= run1_valid_reg || rtx_grant;
+        run0_session_reg <= run1_valid_reg ? run1_session_reg : rs;
+        run0_fast_reg    <= run1_valid_reg ? run1_fast_reg : want_fast;
+        run0_rto_reg     <= run1_valid_reg ? run1_rto_reg : want_rto;
+        run1_valid_reg   <= run1_valid_reg && rtx_grant;
+        if (run1_valid_reg) begin
+          run1_session_reg <= rs;
+          run1_fast_reg    <= want_fast;
+          run1_rto_reg     <= want_rto;
+        end
+      end else if (rtx_grant && !run0_valid_reg) begin
+        run0_valid_reg   <= 1'b1;
+        run0_session_reg <= rs;
+        run0_fast_reg    <= want_fast;
+        run0_rto_reg     <= want_rto;
+      end else if (rtx_grant) begin
+        run1_valid_reg   <= 1'b1;
+        run1_session_reg <= rs;
+        run1_fast_reg    <= want_fast;
+        run1_rto_reg     <= want_rto;
+      end
     end
   end
 

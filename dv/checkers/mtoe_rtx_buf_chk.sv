@@ -24,6 +24,7 @@ module mtoe_rtx_buf_chk #(
     input wire                                 rr_data_ready,
     input wire [             `MTOE_DATA_W-1:0] rr_data,
     input wire                                 rr_done,
+    input wire                                 rr_drop,
     input wire [SESSIONS*`MTOE_PAGE_CNT_W-1:0] buf_pages_used,
     input wire [                     PAGE_W:0] buf_free_pages,
     input wire                                 buf_rsv_ready,
@@ -80,8 +81,8 @@ module mtoe_rtx_buf_chk #(
   int commit_q[$];
   int detach_q[$];
   int session_q[SESSIONS][$];
-  int pinned_page;
-  int pinned_session;
+  // Pinned heads, the streamed one first
+  int pin_q[$];
   int free_count_prev;
   bit rsv_full_prev;
   int page;
@@ -128,8 +129,7 @@ module mtoe_rtx_buf_chk #(
       commit_q.delete();
       detach_q.delete();
       foreach (session_q[s]) session_q[s].delete();
-      pinned_page = -1;
-      pinned_session = -1;
+      pin_q.delete();
       free_count_prev = 0;
       rsv_full_prev = 1'b0;
       own_error = 1'b0;
@@ -222,8 +222,8 @@ module mtoe_rtx_buf_chk #(
                      session_q[s][k]);
               own_error = 1'b1;
             end
-            if (session_q[s][k] == pinned_page) begin
-              $error("rtx_buf_chk: splice of pinned page %0d", pinned_page);
+            if (session_q[s][k] inside {pin_q}) begin
+              $error("rtx_buf_chk: splice of pinned page %0d", session_q[s][k]);
               own_error = 1'b1;
             end
             chain.push_back(session_q[s][k]);
@@ -250,8 +250,8 @@ module mtoe_rtx_buf_chk #(
           end
         end else begin
           foreach (session_q[s][k]) begin
-            if (session_q[s][k] == pinned_page) begin
-              $error("rtx_buf_chk: close frees pinned page %0d", pinned_page);
+            if (session_q[s][k] inside {pin_q}) begin
+              $error("rtx_buf_chk: close frees pinned page %0d", session_q[s][k]);
               own_error = 1'b1;
             end
           end
@@ -260,9 +260,11 @@ module mtoe_rtx_buf_chk #(
         session_q[s].delete();
       end
       if (ev_detach_free) begin
-        if (pinned_page >= 0) begin
-          $error("rtx_buf_chk: detached list freed while a page is pinned");
-          own_error = 1'b1;
+        foreach (detach_q[k]) begin
+          if (detach_q[k] inside {pin_q}) begin
+            $error("rtx_buf_chk: detached list freed while its page %0d is pinned", detach_q[k]);
+            own_error = 1'b1;
+          end
         end
         free_chain(detach_q, OWN_DETACH, "detached list");
         detach_q.delete();
@@ -295,20 +297,30 @@ module mtoe_rtx_buf_chk #(
       if (commit_q.size() != 0) rsv_full_prev = 1'b0;
 
       // pin
+      if (rr_desc_valid && rr_desc_found) begin
+        if (session_q[int'(rr_session_hold)].size() == 0) begin
+          $error("rtx_buf_chk: segment found in empty session %0d", rr_session_hold);
+          own_error = 1'b1;
+        end else begin
+          pin_q.push_back(session_q[int'(rr_session_hold)][0]);
+        end
+      end
       if (rd_start) begin
-        if (session_q[int'(rr_session_hold)].size() == 0 ||
-            int'(rd_pages[PAGE_W-1:0]) != session_q[int'(rr_session_hold)][0]) begin
-          $error("rtx_buf_chk: pinned page %0d is not the head of session %0d",
-                 rd_pages[PAGE_W-1:0], rr_session_hold);
+        if (pin_q.size() == 0 || int'(rd_pages[PAGE_W-1:0]) != pin_q[0]) begin
+          $error("rtx_buf_chk: streamed page %0d is not the older pinned head",
+                 rd_pages[PAGE_W-1:0]);
           own_error = 1'b1;
         end
-        pinned_page = int'(rd_pages[PAGE_W-1:0]);
-        pinned_session = int'(rr_session_hold);
       end
-      if (rr_done) begin
-        pinned_page = -1;
-        pinned_session = -1;
+      if (rr_drop) begin
+        if (pin_q.size() != 2) begin
+          $error("rtx_buf_chk: rr_drop with %0d pins", pin_q.size());
+          own_error = 1'b1;
+        end else begin
+          void'(pin_q.pop_back());
+        end
       end
+      if (rr_done && pin_q.size() > 0) void'(pin_q.pop_front());
 
       for (int t = 0; t < SESSIONS; t++) begin
         if (session_q[t].size() >= (1 << CNT_W)) begin
@@ -320,25 +332,24 @@ module mtoe_rtx_buf_chk #(
   end
 
   // request being served
+  int pins;
+
   always @(posedge clk) begin
     if (rst) begin
       rr_busy <= 1'b0;
-      rr_streaming <= 1'b0;
+      pins <= 0;
     end else begin
-      if (rr_desc_valid) begin
-        rr_busy <= rr_desc_found;
-        rr_streaming <= rr_desc_found;
-      end
+      if (rr_desc_valid) rr_busy <= 1'b0;
       if (rr_req_valid && rr_req_ready) begin
         rr_busy <= 1'b1;
         rr_session_hold <= rr_req_session;
       end
-      if (rr_done) begin
-        rr_busy <= 1'b0;
-        rr_streaming <= 1'b0;
-      end
+      pins <= pins + ((rr_desc_valid && rr_desc_found) ? 1 : 0) - (rr_done ? 1 : 0) -
+          (rr_drop ? 1 : 0);
     end
   end
+
+  assign rr_streaming = (pins > 0);
 
   // ownership and sizes
   a_single_owner :
@@ -355,10 +366,10 @@ module mtoe_rtx_buf_chk #(
       rr_req_una
   ));
   a_rr_req_one :
-  assert property (@(posedge clk) disable iff (rst) rr_busy && !(rr_desc_valid && !rr_desc_found) |->
+  assert property (@(posedge clk) disable iff (rst) ((rr_busy && !rr_desc_valid) || pins >= 2) |->
       !rr_req_ready);
   a_rr_desc_once :
-  assert property (@(posedge clk) disable iff (rst) rr_desc_valid |-> rr_busy && !rr_streaming);
+  assert property (@(posedge clk) disable iff (rst) rr_desc_valid |-> rr_busy && pins < 2);
   a_rr_data_found :
   assert property (@(posedge clk) disable iff (rst) rr_data_valid |-> rr_streaming);
   a_rr_data_stable :
@@ -368,6 +379,8 @@ module mtoe_rtx_buf_chk #(
   ));
   a_rr_done_stream :
   assert property (@(posedge clk) disable iff (rst) rr_done |-> rr_streaming);
+  a_rr_drop_second :
+  assert property (@(posedge clk) disable iff (rst) rr_drop |-> pins == 2);
 
   // payload stream only inside a commit
   logic bw_open;
@@ -433,6 +446,7 @@ bind mtoe_rtx_buf mtoe_rtx_buf_chk #(
     .rr_data_ready (rr_data_ready),
     .rr_data       (rr_data),
     .rr_done       (rr_done),
+    .rr_drop       (rr_drop),
     .buf_pages_used(buf_pages_used),
     .buf_free_pages(buf_free_pages),
     .buf_rsv_ready (buf_rsv_ready),

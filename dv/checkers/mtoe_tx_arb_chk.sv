@@ -33,6 +33,7 @@ module mtoe_tx_arb_chk #(
     input logic [`MTOE_SLOT_W-1:0] fs_slot,
     input logic                    fs_cuttable,
     input logic                    fs_rr_release,
+    input logic                    rr_drop,
     input logic                    fs_abort,
     input logic                    fs_end_valid,
     input logic [   SESSION_W-1:0] fs_end_session,
@@ -51,6 +52,7 @@ module mtoe_tx_arb_chk #(
 
     input logic                 rd_unused_pref,
     input logic                 rd_stale,
+    input logic                 rd_release,
     input logic [SESSION_W-1:0] rd_session,
     input logic                 pref_valid,
     input logic [ SESSIONS-1:0] rto_pend
@@ -92,6 +94,49 @@ module mtoe_tx_arb_chk #(
 
   a_rr_one_read :
   assert property (read_open |-> !rr_req_valid);
+
+  // Retransmission frames granted and not yet ended, in grant order. Each
+  // keeps its segment pinned and the reader may hold one more, so a read
+  // starts only while at most one is open, and never for a session with an
+  // open frame.
+  int rtx_open_q[$];
+  logic [SESSIONS-1:0] rtx_open_bits;
+  logic rtx_open_after;
+
+  always_comb begin
+    rtx_open_bits = '0;
+    foreach (rtx_open_q[k]) rtx_open_bits[rtx_open_q[k]] = 1'b1;
+  end
+
+  wire rtx_end_now = fs_end_valid && is_rtx(fs_end_kind);
+  assign rtx_open_after = rtx_open_q.size() > (rtx_end_now ? 1 : 0);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rtx_open_q.delete();
+    end else begin
+      if (rtx_end_now && rtx_open_q.size() > 0) begin
+        if (rtx_open_q[0] != int'(fs_end_session)) begin
+          $error("tx_arb_chk: retransmission of session %0d ended, oldest open is %0d",
+                 fs_end_session, rtx_open_q[0]);
+        end
+        void'(rtx_open_q.pop_front());
+      end
+      if (fs_valid && fs_ready && is_rtx(fs_kind)) rtx_open_q.push_back(int'(fs_session));
+    end
+  end
+
+  a_rtx_open_two :
+  assert property (rtx_open_q.size() <= 2);
+  a_read_room :
+  assert property (rr_req_valid |-> rtx_open_q.size() <= 1 && !rtx_open_bits[rr_req_session]);
+
+  // A held segment let go while a frame stays open is the buffer's newer
+  // pin and is released with rr_drop a cycle later, otherwise its only one
+  a_release_front :
+  assert property (fs_rr_release == (rd_release && !rtx_open_after));
+  a_release_behind :
+  assert property (rr_drop == $past(rd_release && rtx_open_after));
 
   // An order in the same cycle goes first
   a_order_first :
@@ -283,13 +328,13 @@ module mtoe_tx_arb_chk #(
       read_held <= 1'b0;
     end else if (rr_desc_valid) begin
       read_held <= rr_desc_found;
-    end else if (fs_rr_release || (frame_grant && is_rtx(fs_kind))) begin
+    end else if (rd_release || (frame_grant && is_rtx(fs_kind))) begin
       read_held <= 1'b0;
     end
   end
 
   a_closed_read_released :
-  assert property (read_held && closed[read_session] |-> fs_rr_release);
+  assert property (read_held && closed[read_session] |-> rd_release);
 
   // A RST leaves with the SEQ of the last RST request of its session made
   // before the grant cycle
@@ -376,8 +421,7 @@ module mtoe_tx_arb_chk #(
 
   // A PREFETCH that gives way to another session's request is queued
   a_pref_queued :
-  assert property (rd_unused_pref && fs_rr_release && !rd_stale && !closed[rd_session] |=>
-                   pref_valid);
+  assert property (rd_unused_pref && rd_release && !rd_stale && !closed[rd_session] |=> pref_valid);
 
 endmodule
 
@@ -410,6 +454,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_slot       (fs_slot),
     .fs_cuttable   (fs_cuttable),
     .fs_rr_release (fs_rr_release),
+    .rr_drop       (rr_drop),
     .fs_abort      (fs_abort),
     .fs_end_valid  (fs_end_valid),
     .fs_end_session(fs_end_session),
@@ -425,6 +470,7 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .tcp_state     (tcp_state),
     .rd_unused_pref(unused_pref),
     .rd_stale      (stale),
+    .rd_release    (rd_release),
     .rd_session    (rd_session_reg),
     .pref_valid    (pref_valid_reg),
     .rto_pend      (rto_pend_reg)

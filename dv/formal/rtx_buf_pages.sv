@@ -29,6 +29,7 @@ module rtx_buf_pages #(
     input wire [  SESSION_W-1:0] rr_req_session,
     input wire [`MTOE_SEQ_W-1:0] rr_req_una,
     input wire                   rr_done,
+    input wire                   rr_drop,
 
     input wire       order_start,
     input wire [2:0] start_pages,
@@ -87,6 +88,7 @@ module rtx_buf_pages #(
       .rr_desc_sum      (rr_desc_sum),
       .rr_desc_type     (rr_desc_type),
       .rr_done          (rr_done),
+      .rr_drop          (rr_drop),
       .rsv_pages        (rsv_pages),
       .rd_start         (rd_start),
       .rd_len           (rd_len),
@@ -162,6 +164,9 @@ module rtx_buf_pages #(
       else if (open_age != OPEN_GAP) open_age <= open_age + 1'b1;
     end
   end
+  // The reader never asks again for a session whose segment it has pinned
+  always @* if (rr_req_valid) assume (!u_list.pin_block[rr_req_session]);
+
   always @* begin
     if (buf_close_valid) assume (opened[buf_close_session]);
     if (open_valid) assume (open_age == OPEN_GAP && !opened[open_session]);
@@ -562,23 +567,30 @@ module rtx_buf_pages #(
     if (order_open && (u_list.commit_valid_reg || u_list.capture_valid_reg)) order_error = 1'b1;
   end
 
-  // A detached list waits for its pin, and no new pin is taken meanwhile
+  // Two pins at most, each on its own session, the second only behind the
+  // first. A detached list's session is no longer blocked.
   localparam RR_WAIT = 2'd1;
-  localparam RR_STREAM = 2'd2;
+  wire [SESSIONS-1:0] block0 = u_list.slot_block_reg[0];
+  wire [SESSIONS-1:0] block1 = u_list.slot_block_reg[1];
   reg pin_error;
   always @* begin
     pin_error = 1'b0;
-    if (u_list.detach_valid_reg && u_list.pin_block_reg != 0) pin_error = 1'b1;
-    if ((u_list.pin_block_reg & (u_list.pin_block_reg - 1'b1)) != 0) pin_error = 1'b1;
-    if (u_list.detach_valid_reg && u_list.detach_count_reg == 0) pin_error = 1'b1;
-    if (u_list.pin_valid_reg != (u_list.rr_state_reg == RR_STREAM)) pin_error = 1'b1;
-    if (u_list.pin_block_reg != 0 &&
-        (!u_list.pin_valid_reg || u_list.pin_block_reg != (1 << u_list.rr_session_reg))) begin
+    if ((block0 & (block0 - 1'b1)) != 0 || (block1 & (block1 - 1'b1)) != 0) pin_error = 1'b1;
+    if ((block0 & block1) != 0) pin_error = 1'b1;
+    if ((block0 != 0 && !u_list.slot_valid_reg[0]) || (block1 != 0 && !u_list.slot_valid_reg[1])) begin
       pin_error = 1'b1;
     end
+    if (u_list.slot_valid_reg[!u_list.front_reg] && !u_list.slot_valid_reg[u_list.front_reg]) begin
+      pin_error = 1'b1;
+    end
+    if (u_list.detach_valid_reg && u_list.slot_block_reg[u_list.detach_slot_reg] != 0) begin
+      pin_error = 1'b1;
+    end
+    if (u_list.detach_valid_reg && u_list.detach_count_reg == 0) pin_error = 1'b1;
     if (sq_lookup && (sq_state == SQ_FETCH || sq_state == SQ_CHECK || sq_state == SQ_DECIDE)) begin
       if (u_list.rr_state_reg != RR_WAIT || u_list.detach_valid_reg ||
-          u_list.sq_session_reg != u_list.rr_session_reg) begin
+          u_list.sq_session_reg != u_list.rr_session_reg ||
+          u_list.slot_valid_reg[!u_list.front_reg]) begin
         pin_error = 1'b1;
       end
     end

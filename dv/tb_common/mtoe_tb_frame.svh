@@ -134,8 +134,12 @@
   bit stream_on = 0;
   int stream_sess = 0;
   int stream_idx = 0;
+  bit back_on = 0;
+  int back_sess = 0;
 
-  assign rr_req_ready = (desc_wait == 0) && !stream_on;
+  // The streamed segment is the older pin, and a second read may be pinned
+  // behind it. rr_done releases the older pin and rr_drop the newer.
+  assign rr_req_ready = (desc_wait == 0) && !back_on;
 
   always_comb begin
     rr_data_valid = stream_on && (stream_idx * 8 < b_pay[stream_sess].size());
@@ -147,6 +151,23 @@
   end
 
   always @(posedge clk) begin
+    automatic bit front = stream_on;
+    automatic bit back = back_on;
+    automatic int front_sess = stream_sess;
+    automatic int front_idx = stream_idx;
+    automatic int held_sess = back_sess;
+    if (rr_data_valid && rr_data_ready) front_idx = stream_idx + 1;
+    if (rr_drop) begin
+      if (!back) error("model buffer: rr_drop without a second pin");
+      back = 0;
+    end
+    if (rr_done) begin
+      if (!front) error("model buffer: rr_done without a pin");
+      front = back;
+      front_sess = held_sess;
+      front_idx = 0;
+      back = 0;
+    end
     rr_desc_valid <= 1'b0;
     if (rr_req_valid && rr_req_ready) begin
       desc_wait <= 3;
@@ -161,14 +182,20 @@
       rr_desc_len <= `MTOE_LEN_W'(b_pay[desc_sess].size());
       rr_desc_sum <= payload_sum(b_pay[desc_sess]);
       rr_desc_type <= `MTOE_TYPE_W'(b_type[desc_sess]);
-      if (b_valid[desc_sess]) begin
-        stream_on   <= 1'b1;
-        stream_sess <= desc_sess;
-        stream_idx  <= 0;
+      if (b_valid[desc_sess] && !front) begin
+        front = 1;
+        front_sess = desc_sess;
+        front_idx = 0;
+      end else if (b_valid[desc_sess]) begin
+        back = 1;
+        held_sess = desc_sess;
       end
     end
-    if (rr_data_valid && rr_data_ready) stream_idx <= stream_idx + 1;
-    if (rr_done) stream_on <= 1'b0;
+    stream_on   <= front;
+    stream_sess <= front_sess;
+    stream_idx  <= front_idx;
+    back_on     <= back;
+    back_sess   <= held_sess;
   end
 
   // Stimulus helpers

@@ -53,6 +53,7 @@ module tb;
   reg                       rr_data_ready;
   wire [  `MTOE_DATA_W-1:0] rr_data;
   reg                       rr_done;
+  reg                       rr_drop = 1'b0;
   wire [SESSIONS*CNT_W-1:0] buf_pages_used;
   wire [          PAGE_W:0] buf_free_pages;
   wire                      buf_rsv_ready;
@@ -95,6 +96,7 @@ module tb;
       .rr_data_ready    (rr_data_ready),
       .rr_data          (rr_data),
       .rr_done          (rr_done),
+      .rr_drop          (rr_drop),
       .buf_pages_used   (buf_pages_used),
       .buf_free_pages   (buf_free_pages),
       .buf_rsv_ready    (buf_rsv_ready)
@@ -500,6 +502,102 @@ module tb;
     end
   endtask
 
+  // A second read is answered while another session's segment streams.
+  // Its segment stays pinned behind that stream, and streams from beat 0
+  // once rr_done ends the first one, or is let go with rr_drop. A reclaim
+  // of its session meanwhile must leave the pinned head alone.
+  task automatic take_beats(input seg_t seg, input int from, input int upto);
+    int taken = from;
+    int waited = 0;
+    while (taken < upto) begin
+      @(negedge clk);
+      rr_data_ready = 1'b1;
+      if (rr_data_valid) begin
+        checks++;
+        waited = 0;
+        if (rr_data !== payload[seg.id][taken]) begin
+          fail($sformatf("seq %h beat %0d is %h, expected %h", seg.seq, taken, rr_data,
+                         payload[seg.id][taken]));
+        end
+        taken++;
+      end else if (++waited > 40) begin
+        fail($sformatf("seq %h stream stopped at beat %0d", seg.seq, taken));
+        break;
+      end
+    end
+    @(negedge clk);
+    rr_data_ready = 1'b0;
+  endtask
+
+  task automatic read_request(input int s, input seg_t seg);
+    int waited = 0;
+    while (!rr_req_ready) begin
+      @(negedge clk);
+      if (++waited > 40) begin
+        fail($sformatf("session %0d read not taken", s));
+        return;
+      end
+    end
+    rr_req_valid = 1'b1;
+    rr_req_session = SESSION_W'(s);
+    rr_req_una = una[s];
+    @(negedge clk);
+    rr_req_valid = 1'b0;
+    while (!rr_desc_valid) @(negedge clk);
+    checks++;
+    if (rr_desc_found !== 1'b1 || rr_desc_seq !== seg.seq || rr_desc_len !== seg.len ||
+        rr_desc_sum !== seg.sum) begin
+      fail($sformatf("session %0d descriptor %0d/%h/%0d, expected seq %h length %0d", s,
+                     rr_desc_found, rr_desc_seq, rr_desc_len, seg.seq, seg.len));
+    end
+  endtask
+
+  task automatic pulse_done(input bit drop);
+    if (drop) rr_drop = 1'b1;
+    else rr_done = 1'b1;
+    @(negedge clk);
+    rr_drop = 1'b0;
+    rr_done = 1'b0;
+  endtask
+
+  task automatic read_behind_stream();
+    int b = 5;
+    int a = 6;
+    seg_t seg_b;
+    seg_t seg_a;
+    for (int drop = 0; drop < 2; drop++) begin
+      compare_all("read behind setup");
+      set_una(a, snd_nxt[a]);
+      set_una(b, snd_nxt[b]);
+      commit(b, 700, 1'b0);
+      commit(a, 600, 1'b0);
+      commit(a, 100, 1'b0);
+      compare_all("read behind commits");
+      seg_b = model_q[b][0];
+      seg_a = model_q[a][0];
+      locked[a] = 1'b1;
+      locked[b] = 1'b1;
+      read_request(b, seg_b);
+      take_beats(seg_b, 0, 3);
+      read_request(a, seg_a);
+      set_una(a, snd_nxt[a]);
+      repeat (60) @(negedge clk);
+      take_beats(seg_b, 3, seg_beats(int'(seg_b.len)));
+      if (drop) pulse_done(1'b1);
+      pulse_done(1'b0);
+      if (!drop) begin
+        take_beats(seg_a, 0, seg_beats(int'(seg_a.len)));
+        pulse_done(1'b0);
+      end
+      repeat (4) @(negedge clk);
+      if (rr_data_valid) fail("stream valid with no pinned segment");
+      locked[a] = 1'b0;
+      locked[b] = 1'b0;
+      set_una(b, snd_nxt[b]);
+      compare_all($sformatf("read behind a stream, %s", drop ? "dropped" : "streamed"));
+    end
+  endtask
+
   // Commit around a close of its session, then reopen
   task automatic commit_around_close();
     int s = 9;
@@ -878,6 +976,7 @@ module tb;
     multi_splice_sweep();
     exhaust_pool();
     commit_slot_race();
+    read_behind_stream();
 
     $display("rtx_buf: %0d checks, %0d errors, %0d segments, %0d cycles", checks, errors, next_id,
              cycle);

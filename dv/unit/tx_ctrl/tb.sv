@@ -126,6 +126,7 @@ module tb;
   logic fs_cut;
   logic fs_cuttable;
   logic fs_rr_release;
+  logic rr_drop;
   logic fs_abort;
   logic fs_end_valid;
   logic [SESSION_W-1:0] fs_end_session;
@@ -269,6 +270,7 @@ module tb;
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
+      .rr_drop       (rr_drop),
       .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
@@ -1108,24 +1110,33 @@ module tb;
   endtask
 
   // A fast retransmission requested while another session's RTO
-  // retransmission is on the wire cuts that frame on its next beat, and the
-  // RTO retransmission is sent again whole afterwards. The fast frame's
-  // beat 0 comes at most FAST_AFTER_CUT cycles after the cut beat is taken:
-  // the end report and the idle reader (2), the read request (1), the model
-  // buffer's answer (4), the held descriptor and its grant (1), and beat 0
-  // two cycles after the grant.
-  localparam int FAST_AFTER_CUT = 10;
+  // retransmission is on the wire is read while that frame runs, and its
+  // launch cuts the frame on its next beat, as an order would. The RTO
+  // retransmission is sent again whole afterwards. The fast frame's beat 0
+  // comes at most FAST_AFTER_CUT cycles after the cut beat is taken. With
+  // a PREFETCH read during the RTO frame, the cut also comes within two
+  // beats of the FAST request.
+  localparam int FAST_AFTER_CUT = 2;
 
-  task automatic fast_cuts_rto(int b, int a, int beats, string what);
+  task automatic fast_cuts_rto(int b, int a, int beats, string what, bit pref = 0);
     bytes_t exp_b;
     bytes_t exp_a;
     Frame   fb;
     Frame   fa;
-    int     taken;
     longint t0;
+    int     taken;
+    bytes_t long_pay;
+
+    // B's segment is long enough to be still on the wire when A's read ends
+    for (int i = 0; i < 240; i++) long_pay.push_back(8'(i * 7 + b));
+    b_pay[b] = long_pay;
     exp_b = expect_rtx(b);
     @(negedge clk);
     rtx(b, `MTOE_RTX_RTO);
+    if (pref) begin
+      while (!(presented && rx_cur.beats >= 2)) @(negedge clk);
+      rtx(a, `MTOE_RTX_PREFETCH);
+    end
     while (!(presented && rx_cur.beats >= beats)) @(negedge clk);
     taken = rx_cur.beats;
     exp_a = expect_rtx(a);
@@ -1134,7 +1145,7 @@ module tb;
     get_frame(fb);
     get_frame(fa);
     compare_cut(fb, exp_b, {what, " cut RTO retransmission"});
-    if (fb.beats > taken + 2) begin
+    if (pref && fb.beats > taken + 2) begin
       error($sformatf("%s: RTO retransmission cut after %0d beats, %0d taken at the request",
                       what, fb.beats, taken));
     end
@@ -2108,6 +2119,7 @@ module tb;
       rtx_before_ctl(0, 1, `MTOE_RTX_FAST, $sformatf("m%0d fast before a control frame", mode));
       rtx_before_ctl(3, 2, `MTOE_RTX_RTO, $sformatf("m%0d RTO before a control frame", mode));
       fast_cuts_rto(1, 2, 10, $sformatf("m%0d fast cuts an RTO retransmission", mode));
+      fast_cuts_rto(1, 2, 16, $sformatf("m%0d prefetched fast cuts an RTO retransmission", mode), 1);
     end
     fast_behind_rto(2, 3, 1, "fast behind a cutting RTO retransmission");
 

@@ -161,6 +161,7 @@ module tb;
   logic fs_cut;
   logic fs_cuttable;
   logic fs_rr_release;
+  logic rr_drop;
   logic fs_abort;
   logic fs_end_valid;
   logic [SESSION_W-1:0] fs_end_session;
@@ -362,6 +363,7 @@ module tb;
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
+      .rr_drop       (rr_drop),
       .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
