@@ -2656,11 +2656,10 @@ testbench failed on each, also with the checker left out of the build.
 Status
 ------
 
-Every test in the list ends with its expected status. Two rows are
-expected to fail (``fast_cuts_rto``, on the loss-recovery figure behind
-another session's RTO retransmission, and ``rx_latency_held``, whose
-stimulus does not reach the held-back event it is written for), and the
-known issues give the reasons. The list runs in a few minutes of
+Every test in the list ends with its expected status. One row is
+expected to fail (``rx_latency_held``, whose stimulus does not reach the
+held-back event it is written for), and the known issues give the
+reason. The list runs in a few minutes of
 simulation when ``make test`` runs the tests one after another, and the
 two 15,000-frame fuzz runs take most of that. ``make -C dv/tb fuzz-long``
 runs the 200,000-frame fuzz on every fuzz seed of the list.
