@@ -1528,11 +1528,7 @@ port, so a parameter write is stored in its handshake cycle whatever the
 frame reads do, and a build started after it always sees it.
 
 ``fs_*`` passes the next frame from the arbiter to the frame engine.
-``fs_abort`` asks the frame engine to cut the RTO retransmission in flight
-without a new frame, as a launch of a higher class would, and the frame
-engine cuts only a frame granted cuttable. The arbiter holds it low,
-because a fast retransmission is read while that frame runs and its own
-launch makes the cut. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 

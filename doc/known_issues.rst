@@ -61,7 +61,7 @@ Targets not yet met or not measured
   - ``mtoe_tx_frame`` at full size has 5,004 ports, and a core at 40 % or
     20 % of its cells leaves too few pin positions (the flow stopped at pin
     placement), so ``syn/config.mk`` gives it 15 %, a die of 139 um square.
-    One run was made there, on the RTL before ``fs_abort`` was added.
+    One run was made there, on the current RTL.
     Clock-tree synthesis left
     57 ps of skew, and after global routing (no overflow, every hold path
     repaired) WC setup had +405 ps. The detailed router ended its first
@@ -97,18 +97,12 @@ Targets not yet met or not measured
          - +896 ps
          - ``m_mac_tx_tready`` to ``rr_data_ready``, 25 levels, and
            ``cmt_session`` to SND.NXT, +1,036 ps, 28 levels
-       * - Before ``fs_abort``
+       * - Current
          - 18,925
          - 2,414
          - +1,126 ps
          - ``fs_kind`` to ``rr_data_ready``, 18 levels, and ``tr_data`` to
            the output queue, +1,202 ps, 23 levels
-       * - Current
-         - 18,409
-         - 2,414
-         - +1,114 ps
-         - ``cmt_session`` to SND.NXT, 27 levels, and ``fs_kind`` to
-           ``rr_data_ready``, +1,140 ps, 19 levels
 
   - ``mtoe_tx_spec`` at full size (49,720 cells) was taken through
     placement, clock-tree synthesis and global routing twice. On the RTL
@@ -357,7 +351,7 @@ Weaknesses
 ----------
 
 * The review of the parameter register files, the kept PREFETCH and
-  ``fs_abort`` (``doc/design_review.rst``) left eight findings open, none
+  the cut of an RTO retransmission for a fast one (``doc/design_review.rst``) left eight findings open, none
   yet checked against the RTL or covered by a test. Two are target misses
   behind a frame that cannot be cut (DR-68, DR-69): a fast retransmission
   behind an RTO retransmission that was cut once waits for its tlast, up

@@ -378,7 +378,6 @@ module mtoe_top #(
   wire                               fs_cut;
   wire                               fs_cuttable;
   wire                               fs_rr_release;
-  wire                               fs_abort;
   wire                               fs_end_valid;
   wire [              SESSION_W-1:0] fs_end_session;
   wire [            `MTOE_STX_W-1:0] fs_end_kind;
@@ -1044,7 +1043,6 @@ module mtoe_top #(
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
       .rr_drop       (rr_drop),
-      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -1102,7 +1100,6 @@ module mtoe_top #(
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
-      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),

@@ -67,7 +67,6 @@ module mtoe_tx_arb #(
     output wire                     fs_cuttable,
     output wire                     fs_rr_release,
     output wire                     rr_drop,
-    output wire                     fs_abort,
     input  wire                     fs_end_valid,
     input  wire [    SESSION_W-1:0] fs_end_session,
     input  wire [  `MTOE_STX_W-1:0] fs_end_kind,
@@ -447,11 +446,6 @@ module mtoe_tx_arb #(
       inf_closed_reg  <= closed[cs];
     end
   end
-
-  // A FAST of another session is read while an RTO retransmission is on
-  // the wire, and its own launch cuts that frame, so no cut without a launch
-  // is asked for
-  assign fs_abort = 1'b0;
 
   // A RST granted while CLOSED whose session has been opened again by its
   // end belongs to the old connection, so it is neither restored nor counted

@@ -6,8 +6,6 @@
 // beat is assembled again every cycle until the MAC takes beat 5, so its
 // payload bytes and the final payload sum come from the same moment. A higher-class launch
 // cuts a lower-class frame: one beat with tlast and tuser follows the head.
-// The arbiter can also cut an RTO retransmission without a launch, so that
-// a waiting fast retransmission can have the buffer read its segment.
 `include "mtoe_defs.vh"
 
 module mtoe_tx_frame #(
@@ -61,7 +59,6 @@ module mtoe_tx_frame #(
     input  wire                     fs_cut,
     input  wire                     fs_cuttable,
     input  wire                     fs_rr_release,
-    input  wire                     fs_abort,
     output wire                     fs_end_valid,
     output wire [    SESSION_W-1:0] fs_end_session,
     output wire [  `MTOE_STX_W-1:0] fs_end_kind,
@@ -236,17 +233,12 @@ module mtoe_tx_frame #(
   // Launch and cut decisions
   wire can_idle = !cur_active_reg && !tail_active_reg;
   wire can_cut = cur_active_reg && !tail_active_reg && cur_cuttable_reg && !head_last;
-  // Behind the cut beat of an abort an order launches at once, as it would
-  // have cut the frame itself
-  wire abort_tail = !cur_active_reg && tail_active_reg;
-  wire ord_launch = ord_any && (can_idle || abort_tail ||
-      (can_cut && cur_class_reg != CLASS_ORDER));
+  wire ord_launch = ord_any && (can_idle || (can_cut && cur_class_reg != CLASS_ORDER));
   wire fs_cut_ok = fs_cut && can_cut && (class_of(fs_kind) > cur_class_reg);
   assign fs_ready = !rst && !ord_any && (can_idle || fs_cut_ok);
   wire fs_launch = fs_valid && fs_ready;
   wire launch = ord_launch || fs_launch;
-  wire abort = fs_abort && !launch && can_cut && (cur_class_reg == CLASS_RTO);
-  wire launch_cut = (launch && cur_active_reg) || abort;
+  wire launch_cut = launch && cur_active_reg;
   wire cut_cancel = launch_cut && !q_valid_reg[0];
   wire cut_tail = launch_cut && q_valid_reg[0];
 
@@ -698,7 +690,7 @@ module mtoe_tx_frame #(
         cur_kind_reg     <= l_kind;
         cur_class_reg    <= class_of(l_kind);
         cur_cuttable_reg <= !ord_launch && fs_cuttable;
-      end else if (main_end || abort) begin
+      end else if (main_end) begin
         cur_active_reg <= 1'b0;
       end
 

@@ -34,7 +34,6 @@ module mtoe_tx_arb_chk #(
     input logic                    fs_cuttable,
     input logic                    fs_rr_release,
     input logic                    rr_drop,
-    input logic                    fs_abort,
     input logic                    fs_end_valid,
     input logic [   SESSION_W-1:0] fs_end_session,
     input logic [ `MTOE_STX_W-1:0] fs_end_kind,
@@ -414,11 +413,6 @@ module mtoe_tx_arb_chk #(
   a_rto_before_control :
   assert property (frame_grant && ((rto_owed & ~closed) != '0 || rto_now) |-> is_rtx(fs_kind));
 
-  // Only a FAST of another session asks for the frame on the wire to be cut
-  a_abort_for_fast :
-  assert property (fs_abort |-> (fast_owed & ~rd_bit) != '0 ||
-                   (fast_now && rtx_session != rd_session));
-
   // A PREFETCH that gives way to another session's request is queued
   a_pref_queued :
   assert property (rd_unused_pref && rd_release && !rd_stale && !closed[rd_session] |=> pref_valid);
@@ -455,7 +449,6 @@ bind mtoe_tx_arb mtoe_tx_arb_chk #(
     .fs_cuttable   (fs_cuttable),
     .fs_rr_release (fs_rr_release),
     .rr_drop       (rr_drop),
-    .fs_abort      (fs_abort),
     .fs_end_valid  (fs_end_valid),
     .fs_end_session(fs_end_session),
     .fs_end_kind   (fs_end_kind),

@@ -58,7 +58,6 @@ module tx_arb #(
   wire                     fs_cut;
   wire                     fs_cuttable;
   wire                     fs_rr_release;
-  wire                     fs_abort;
   wire                     txs_valid;
   wire [    SESSION_W-1:0] txs_session;
   wire [  `MTOE_STX_W-1:0] txs_kind;
@@ -107,7 +106,6 @@ module tx_arb #(
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
-      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),

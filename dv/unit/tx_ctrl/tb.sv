@@ -127,7 +127,6 @@ module tb;
   logic fs_cuttable;
   logic fs_rr_release;
   logic rr_drop;
-  logic fs_abort;
   logic fs_end_valid;
   logic [SESSION_W-1:0] fs_end_session;
   logic [`MTOE_STX_W-1:0] fs_end_kind;
@@ -271,7 +270,6 @@ module tb;
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
       .rr_drop       (rr_drop),
-      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -328,7 +326,6 @@ module tb;
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
-      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),

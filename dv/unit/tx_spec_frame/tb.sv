@@ -226,7 +226,6 @@ module tb;
   wire fs_cut;
   wire fs_cuttable;
   wire fs_rr_release;
-  wire fs_abort;
   wire fs_end_valid;
   wire [SESSION_W-1:0] fs_end_session;
   wire [3:0] fs_end_kind;
@@ -320,7 +319,6 @@ module tb;
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
-      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -377,7 +375,6 @@ module tb;
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
-      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),
