@@ -127,8 +127,10 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
   millisecond TSval clock (`timers`, `timers_misc`, `tsval_clock`,
   `dr1_rto_stop`, `dr5_delack_cancel`).
 - Transmit arbiter with the class order, cuts, cut-once and the fairness
-  hold behind continuous orders (`tx_ctrl`, `tx_fair`, `start_behind`,
-  `starve_guard`).
+  hold behind continuous orders, and a fast retransmission read while
+  another session's retransmission is on the wire (`tx_ctrl`, `tx_fair`,
+  `start_behind`, `starve_guard`, `fast_cuts_rto`, `fast_behind_held`,
+  `fast_dupack_mix`).
 - Active open with MSS, window scale and timestamps, simultaneous open
   with a SYN-ACK carrying the options agreed with the peer's SYN, close
   through TIME-WAIT (restarted by a repeated FIN) and abort, and the
@@ -151,12 +153,14 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
 - AXI4-Lite registers, session readback, counters in a regfile that
   saturate at 32 bits and carry into the high half at 64 bits, with the
   high-half latch, whole-word parameter writes answered once every unit
-  has stored them, and the exception stream with drop counting (`regs`,
-  `host_misc`).
-- Reset in mid-traffic on every interface, with the per-session parameter
-  copies kept and the message lengths returned to unset
-  (`reset_traffic`, `reset_state`, `probe_reset_copies`,
-  `probe_reset_lengths`, `probe_reset_host`).
+  has stored them (a partial write is refused with SLVERR), and the
+  exception stream with drop counting (`regs`, `host_misc`,
+  `probe_param_strobes`, `probe_reset_answered_write`).
+- Reset in mid-traffic on every interface, also for a single cycle with
+  every checker on, with the per-session parameter copies kept and the
+  message lengths returned to unset (`reset_traffic`, `reset_state`,
+  `reset_one_cycle`, `probe_reset_copies`, `probe_reset_lengths`,
+  `probe_reset_host`).
 
 ## Measured results
 
