@@ -177,7 +177,7 @@ layout table below says otherwise.
 | Receive latency | at most 4 cycles | 3 cycles, and 4 behind a segment's status beat; not measured behind an event the session engine holds back, where the specification's beat timing gives up to 8 (`doc/known_issues.rst`) | `rx_latency`, `rx_rules_timing` |
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports, also with a second session in recovery, and 11 to 15 when it must first cut another session's RTO retransmission (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_two_sessions`, `fast_cuts_rto` |
-| Clock, before placement | 333 MHz on ASAP7 | +717 ps setup slack at WC, +1,435 ps at BC (250,536 cells, 30,369 flops, 62 macros) | `make synth` |
+| Clock, before placement | 333 MHz on ASAP7 | +631 ps setup slack at WC, +1,384 ps at BC (252,456 cells, 30,484 flops, 62 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 10 of them at full size (table below); `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
@@ -191,21 +191,21 @@ each unit's worst register or input path at the slow corner:
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
 |---|---|---|---|---|---|
-| `mtoe_conn_mgr` | 3,566 | 406 | 0 | 443 | +717 ps (43) |
+| `mtoe_conn_mgr` | 3,566 | 406 | 0 | 443 | +631 ps (51) |
 | `mtoe_exc` | 5,151 | 645 | 1 | 919 | +1,988 ps (9) |
 | `mtoe_regs` | 5,722 | 1,035 | 0 | 799 | +1,580 ps (19) |
-| `mtoe_rtx_buf` | 34,479 | 2,374 | 35 | 98,500 | +903 ps (36) |
-| `mtoe_rx_deliver` | 22,185 | 3,165 | 0 | 2,870 | +1,825 ps (22) |
-| `mtoe_rx_lookup` | 23,780 | 3,236 | 0 | 3,410 | +1,350 ps (22) |
-| `mtoe_rx_parse` | 9,119 | 1,009 | 0 | 1,160 | +1,300 ps (24) |
-| `mtoe_rx_tcp` | 39,305 | 7,633 | 4 | 8,870 | +1,450 ps (30) |
+| `mtoe_rtx_buf` | 36,134 | 2,475 | 35 | 98,700 | +814 ps (39) |
+| `mtoe_rx_deliver` | 22,239 | 3,165 | 0 | 2,880 | +1,624 ps (16) |
+| `mtoe_rx_lookup` | 23,780 | 3,236 | 0 | 3,410 | +1,316 ps (31) |
+| `mtoe_rx_parse` | 9,088 | 1,009 | 0 | 1,160 | +1,368 ps (23) |
+| `mtoe_rx_tcp` | 39,292 | 7,633 | 4 | 8,880 | +1,675 ps (29) |
 | `mtoe_stats` | 3,624 | 501 | 1 | 774 | +1,506 ps (21) |
-| `mtoe_timers` | 20,416 | 2,118 | 8 | 3,180 | +1,576 ps (30) |
-| `mtoe_tx_arb` | 10,852 | 684 | 1 | 1,290 | +1,053 ps (33) |
-| `mtoe_tx_frame` | 18,623 | 2,414 | 1 | 2,679 | +998 ps (33) |
-| `mtoe_tx_spec` | 50,141 | 4,600 | 1 | 6,370 | +908 ps (36) |
-| `mtoe_tx_tmpl` | 3,572 | 549 | 10 | 7,850 | +969 ps (32) |
-| Total | 250,536 | 30,369 | 62 | 139,115 | |
+| `mtoe_timers` | 20,416 | 2,118 | 8 | 3,180 | +1,492 ps (21) |
+| `mtoe_tx_arb` | 11,153 | 698 | 1 | 1,330 | +874 ps (43) |
+| `mtoe_tx_frame` | 18,955 | 2,414 | 1 | 2,710 | +909 ps (36) |
+| `mtoe_tx_spec` | 49,763 | 4,600 | 1 | 6,350 | +814 ps (39) |
+| `mtoe_tx_tmpl` | 3,572 | 549 | 10 | 7,850 | +872 ps (35) |
+| Total | 252,456 | 30,484 | 62 | 139,386 | |
 
 The frame engine's session selects and SND.NXT writes were reworked
 before this run, which took it from 30,838 cells to the figure above.
