@@ -39,6 +39,11 @@ def figures(work):
     row["cells"] = int(cells[-1])
     row["macros"] = sum(int(n) for n in re.findall(r"^\s*(\d+)\s+\S+\s+fake\w+$", stat, re.M))
 
+    # The flow keeps the SDC as read at synthesis. Runs before the boundary
+    # budgets gave every unit port 600 ps and a zero minimum.
+    sdc = read(work / "results/asap7/mtoe" / variant / "1_2_yosys.sdc")
+    row["sdc"] = "budget" if "net_arrival" in sdc else "flat 600 ps"
+
     row["area"] = float(metric(logs / "6_report.json", "finish__design__instance__area"))
     row["drc"] = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
 
@@ -53,6 +58,11 @@ def figures(work):
         row[name] = float(found.group(1))
     row["paths"] = [line for line in corners.splitlines() if line.startswith("path ")]
 
+    seconds = re.search(r"^flow_seconds (\d+)$", read(work / "flow_time.txt"), re.M)
+    if not seconds:
+        raise Missing(f"no flow_seconds in {work / 'flow_time.txt'}")
+    row["minutes"] = int(seconds.group(1)) / 60
+
     slacks = [row[f"{check}_wns {corner}"] for corner in CORNERS for check in ("setup", "hold")]
     row["pass"] = row["drc"] == 0 and row["unrouted_nets"] == 0 and min(slacks) >= 0
     return row
@@ -65,7 +75,7 @@ def main():
     for corner in CORNERS:
         header += [f"setup WNS {corner}", f"setup TNS {corner}",
                    f"hold WNS {corner}", f"hold TNS {corner}"]
-    header += ["DRC", "unrouted", "result"]
+    header += ["DRC", "unrouted", "SDC", "minutes", "result"]
     print(" | ".join(header))
 
     failed = False
@@ -81,7 +91,7 @@ def main():
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 cols += [f"{row[f'{check}_wns {corner}']:.1f}", f"{row[f'{check}_tns {corner}']:.1f}"]
-        cols += [str(row["drc"]), f"{row['unrouted_nets']:.0f}", "PASS" if row["pass"] else "FAIL"]
+        cols += [str(row["drc"]), f"{row['unrouted_nets']:.0f}", row["sdc"], f"{row['minutes']:.0f}", "PASS" if row["pass"] else "FAIL"]
         print(" | ".join(cols))
         for line in row["paths"]:
             print("    " + line)
