@@ -1058,12 +1058,48 @@ Both flows use OpenROAD-flow-scripts on ASAP7 with one config
 (``syn/config.mk``) and one SDC (``syn/constraint.sdc``). ``MTOE_UNIT``
 picks the module to build (``mtoe_top`` or one unit) and ``MTOE_SIZE``
 picks full or small, and together they name the flow variant, so runs of
-different units never share a results folder. The SDC gives every port of
-whichever module is built a maximum input and output delay of 600 ps (20%
-of the cycle, for the flops and wire outside the block) and a minimum of
-zero. Hold at the inputs is therefore checked against a change right after
-the edge, and the flow's hold repair fixes it. There are no timing
-exceptions. A unit whose inputs fan out to hundreds of flops (``mtoe_regs``
+different units never share a results folder. The SDC tells a unit's engine ports, which share a name with a port of
+``mtoe_top``, from its internal ports, which are nets between two units.
+Engine ports get a maximum input and output delay of 600 ps (20% of the
+cycle, for the flops and wire outside the block) and a minimum of zero, so
+hold there is checked against a change right after the edge.
+
+Each internal net gets one arrival time. It is the input delay at the
+receiving unit, and the driving unit gets an output delay of the period
+less the arrival, so the two ends of every net add up to one cycle. The
+default arrival is 900 ps. Unit outputs that come from a flop arrive by
+about 400 ps in the ``make synth`` netlist, and the logic behind an input
+takes up to about 1,100 ps, so both ends keep some margin. A path that runs
+through a unit without a flop, such as the start cycle, would get nothing
+in the middle unit under one split, so the nets on such chains, and
+outputs with logic after their flop, are listed in the SDC with their own
+arrival. Each is taken from the ``make synth`` netlist at WC: the worst path
+through the net is found and its slack is shared equally between the units
+it passes. The start cycle, for example, runs from ``s_start_type`` through
+``mtoe_tx_spec`` to ``ord_req`` (1,530 ps), through the launch select of
+``mtoe_tx_frame`` to ``tr_en`` (2,390 ps), and into the template RAM's
+address in ``mtoe_tx_tmpl``.
+
+Every budget lies between the arrival and the required time of its net in
+the ``make synth`` netlist at WC, by at least 202 ps on either side
+(``frame_busy``). Timed alone with the SDC before placement, every unit has
+at least 143 ps of setup slack at WC (``mtoe_tx_arb``, from ``ord_req`` to
+``fs_valid``). The tightest chains are the frame start from
+``mtoe_tx_arb`` through ``mtoe_tx_frame`` to ``frame_busy`` in
+``mtoe_conn_mgr``, and the start cycle above, with 681 ps and 829 ps of
+slack in the whole engine before placement.
+
+An internal input has a minimum delay of 30 ps, the fastest clock-to-Q of
+the library's flops at BC, and an internal output a minimum delay of
+-30 ps, so every driver holds its outputs for as long as its receivers
+assume and hold across the boundary is still checked at both ends.
+Internal inputs are driven by a BUFx2 and internal outputs carry 2 fF,
+about four gate inputs. The budgets assume that the clock reaches the
+clock pin of every unit at the same time, since each run times its own
+clock tree from that pin. The chain budgets are the only timing exceptions,
+and there are no false or multicycle paths.
+
+A unit whose inputs fan out to hundreds of flops (``mtoe_regs``
 reads every session's published state, for example) needs more hold
 buffers than the 20 % of its instances that the flow's repair after clock
 tree synthesis allows by default, so ``syn/cts_repair.tcl`` runs the same

@@ -214,24 +214,37 @@ readiness and beat staging), the session engine, the buffer (its 32 data
 macros) and the frame engine; the reasons are in `doc/known_issues.rst`.
 
 Layout by unit (`make pnr UNIT=name SIZE=size`), at 333 MHz with the WC
-and BC corners:
+and BC corners. Rows marked budget ran with the boundary budgets of
+`syn/constraint.sdc`, under which every net between two units is timed
+against one cycle, its driving and receiving units together. A path that
+crosses units is timed with placement and wires, at WC and BC, in every
+unit it passes that has a budget row, with a BUFx2 driving each internal
+input and 2 fF on each internal output. The budgets and how they were set are described in
+`doc/architecture.rst` (Synthesis and layout). Rows marked flat ran with
+the earlier SDC, which gave every unit port 600 ps of input and output
+delay and a zero minimum. Such a run does not time a path across a unit
+boundary against one cycle (it allows 4,800 ps for it), and it adds hold
+buffers at inputs that another unit's flop drives.
 
-| Unit | Size | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|
-| `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
-| `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
-| `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 |
-| `mtoe_conn_mgr` | full | 3,544 | 0 | +987 / +1,440 ps | +22 / +4 ps | 0 | 0 |
-| `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 |
-| `mtoe_tx_arb` | full | 10,891 | 1 | +412 / +1,185 ps | +58 / +14 ps | 0 | 0 |
-| `mtoe_tx_tmpl` | full | 7,175 | 2 | +1,182 / +1,531 ps | +98 / +17 ps | 0 | 0 |
-| `mtoe_rx_lookup` | full | 24,806 | 0 | +958 / +1,769 ps | +106 / +36 ps | 0 | 0 |
-| `mtoe_timers` | full | 19,606 | 8 | +420 / +1,500 ps | +53 / +14 ps | 0 | 0 |
-| `mtoe_rx_deliver` | full | 22,174 | 0 | +1,121 / +1,498 ps | +90 / +23 ps | 0 | 0 |
-| `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 |
-| `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 |
-| `mtoe_rx_tcp` | full | 39,186 | 4 | -26.5 / +1,254 ps | +65 / +30 ps | 0 | 0 |
-| `mtoe_rx_tcp` | small | 22,312 | 4 | +275 / +1,439 ps | +64 / -17 ps | 0 | 0 |
+| Unit | Size | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted | SDC |
+|---|---|---|---|---|---|---|---|---|
+| `mtoe_conn_mgr` | full | 3,544 | 0 | +47 / +265 ps | +6.1 / +11.6 ps | 0 | 0 | budget |
+| `mtoe_rx_parse` | full | 9,134 | 0 | +471 / +723 ps | +32.9 / +15.5 ps | 0 | 0 | budget |
+| `mtoe_stats` | full | 3,679 | 1 | +592 / +964 ps | +7.5 / +5.2 ps | 0 | 0 | budget |
+| `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 | flat |
+| `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 | flat |
+| `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 | flat |
+| `mtoe_conn_mgr` | full | 3,544 | 0 | +987 / +1,440 ps | +22 / +4 ps | 0 | 0 | flat |
+| `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 | flat |
+| `mtoe_tx_arb` | full | 10,891 | 1 | +412 / +1,185 ps | +58 / +14 ps | 0 | 0 | flat |
+| `mtoe_tx_tmpl` | full | 7,175 | 2 | +1,182 / +1,531 ps | +98 / +17 ps | 0 | 0 | flat |
+| `mtoe_rx_lookup` | full | 24,806 | 0 | +958 / +1,769 ps | +106 / +36 ps | 0 | 0 | flat |
+| `mtoe_timers` | full | 19,606 | 8 | +420 / +1,500 ps | +53 / +14 ps | 0 | 0 | flat |
+| `mtoe_rx_deliver` | full | 22,174 | 0 | +1,121 / +1,498 ps | +90 / +23 ps | 0 | 0 | flat |
+| `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 | flat |
+| `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 | flat |
+| `mtoe_rx_tcp` | full | 39,186 | 4 | -26.5 / +1,254 ps | +65 / +30 ps | 0 | 0 | flat |
+| `mtoe_rx_tcp` | small | 22,312 | 4 | +275 / +1,439 ps | +64 / -17 ps | 0 | 0 | flat |
 
 Cells are counted after synthesis, before the flow's buffering. The
 full-size rows of `mtoe_rx_lookup` and `mtoe_rx_deliver`, and the rows of
