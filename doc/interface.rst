@@ -205,11 +205,16 @@ and its request is sent again later. An order frame is never cut, and a
 frame that has been cut once is not cut on its next attempt.
 
 When an order starts in cycle t while a lower-class frame is in flight,
-the beat of that frame presented in t+1 was registered before the start
-was seen and goes out unchanged. The frame's next beat is its last, with
-``tlast`` and ``tuser`` set, and the order's beat 0 is presented in the
-cycle after that cut beat is accepted. At 10 Gb/s pacing this puts beat 0
-four or five cycles after the start. A control frame or retransmission
+the frame ends with a cut beat (``tlast`` and ``tuser`` set) placed right
+behind its beat on the wire. If the MAC accepts a beat of the frame in t,
+the beat presented in t+1 is already the cut beat. Otherwise the beat
+presented in t stays until it is accepted, and the cut beat follows it.
+The order's beat 0 is presented in the cycle after the cut beat is
+accepted. For example, with a MAC that takes a beat every cycle, beat 2 of
+a duplicate ACK accepted in t gives the cut beat in t+1 and the order's
+beat 0 in t+2. Beat 0 therefore comes 3 to 5 cycles after the start at
+10 Gb/s pacing, and 2 cycles after it with a MAC that takes every beat.
+A control frame or retransmission
 granted in the cycle before an order start, whose first beat has not yet
 been presented, is withdrawn without a beat on the wire, unless it was
 granted under the start hold described below. A withdrawal does
@@ -256,12 +261,21 @@ whose TCP header is 28 bytes.
 
 The arbiter grants frames in this class order: an order, a fast
 retransmission, an RTO retransmission, then control segments round-robin
-across sessions. A control frame that is cut or withdrawn keeps its
+across sessions. From the cycle a retransmission is requested until it is
+granted, no frame of a lower class is granted, also while its segment is
+still being read from the buffer. The buffer reads one segment at a time
+and holds it until its frame ends, so a fast retransmission requested
+while another session's RTO retransmission is on the wire cuts that frame
+before its own segment is read. Its beat 0 then follows the cut beat
+after the frame end is reported and the segment is read, and the RTO
+retransmission is sent again after it.
+A control frame that is cut or withdrawn keeps its
 session's turn, so the round robin moves past a session only when one of
 its control frames has been sent whole. Control segments carry the RCV.NXT and window current when
 they are sent, so several ACK requests of a session go out as one frame.
-Duplicate ACKs are counted per session (up to three owed) because the peer
-needs to see three of them.
+Duplicate ACKs are counted per session because the peer needs to see three
+of them. Up to three are owed besides one already granted, so six
+out-of-order segments behind a stalled MAC give four DUPACK frames.
 
 Order channel
 -------------
@@ -302,9 +316,14 @@ checksum with the incremental update of RFC 1624 section 3. Late fields
 are accepted for beats 0 to 15 until the order is resolved. A late field
 for an already received beat at index 16 or more, or any late field after
 the order is resolved, is ignored and raises a LATE_STROBE exception. The
-overlay holds 11 fields for beats 16 and up, enough for one field per cycle
-from t to t+10, and a field that finds it full is ignored the same way.
-Late bytes past the message length are dropped. No field sent by t+10 is
+overlay for beats 16 and up has eleven entries, one per beat, enough for
+one field per cycle from t to t+10. Fields for one beat share its entry,
+the newest byte winning, so twelve fields over nine beats all fit. An
+entry is given back in the cycle its payload beat is accepted, and a field
+for another beat can take it from the next cycle on. A field for another
+beat that finds every entry taken is ignored the same way.
+Late bytes past the message length are dropped, and a field whose bytes
+all lie past it is dropped whatever its beat, with no record. No field sent by t+10 is
 refused, because beat 16 cannot arrive before t+16.
 
 Deadline
@@ -319,7 +338,8 @@ and decides the checksum beat then.
 
 A commit sampled in the cycle the MAC accepts beat 5, or earlier, counts.
 A late field sampled in the same cycle as the deciding commit is still
-accepted and folded, and if its fold cannot finish by then the order ends
+taken under the rules of `Late fields`_. If it is folded and its fold
+cannot finish by then, the order ends
 DEADLINE. The first of ``order_commit`` and ``order_abort`` to be sampled
 decides the order. When both are sampled in the same cycle, abort wins. Any later
 strobe or late field for the order is ignored and raises a LATE_STROBE
@@ -342,15 +362,28 @@ exception, so an accepted commit is never undone.
        deadline cycle itself turns this into ABORTED. The order is still
        resolved in the cycle the MAC accepts beat 5, so a late field in
        the deadline cycle raises LATE_STROBE, with or without that abort.
+       A commit sampled in the deadline cycle raises LATE_STROBE with aux
+       0 when it comes alone, and no record when that abort comes with
+       it.
    * - Commit, but SND.NXT + len would pass SND.UNA + SND.WND
      - As abort, WINDOW
    * - Commit, but the session has left ESTABLISHED and CLOSE-WAIT
      - As abort, STATE
+   * - A wrong payload packet length (see `Payload`_) found in this cycle
+     - As abort, LENGTH
+
+When several rows apply, LENGTH decides first, then ABORTED, DEADLINE,
+STATE and WINDOW in that order.
 
 A late field sampled by t+10 always finishes its fold in time. With the
 sampling cycle called r, the last payload beat must be taken by r-2 for
-the order to go out good, and a late field taken in r-1, or in r together
-with the commit, is still being folded and gives DEADLINE.
+the order to go out good. A field is folded when it is for a beat below 16
+that has already arrived and replaces bytes inside the message. Such a
+field taken in r-1, or in r together with the commit, is still being
+folded and gives DEADLINE. Taken in r with the commit, a field for an
+already received beat of index 16 or more is ignored with a LATE_STROBE
+record, and a field for a beat past the message is dropped without a
+record. In both cases the order is SENT when every other check passes.
 
 The state and window checks use the published values of cycle r. A
 received segment changes them (a RST moves the state, an ACK the send
@@ -367,11 +400,11 @@ the RST then closes the session and returns its list with the new
 segment.
 
 The result strobe comes one cycle after the event that decides it when
-that is a REFUSED start, an abort before cycle r or a LENGTH error, and in
-r+2 for an order decided in cycle r, because an abort in r+1 can still
-turn DEADLINE into ABORTED. A launch that was delayed for a long message
-is cancelled when the order is aborted or ends LENGTH first, so no frame
-is sent. Strobes in the cycle of a refused start are ignored without an
+that is a REFUSED start, or an abort or a LENGTH error before cycle r, and
+in r+2 for an order decided in cycle r (a LENGTH error found in r
+included), because an abort in r+1 can still turn DEADLINE into ABORTED.
+A launch that was delayed for a long message is cancelled when the order
+is aborted or ends LENGTH first, so no frame is sent. Strobes in the cycle of a refused start are ignored without an
 exception. A poisoned
 frame changes nothing: SND.NXT, the IP ID, the page lists and the timers
 stay as they were. A commit that is applied advances SND.NXT by the
@@ -441,7 +474,10 @@ otherwise link four pages and take the session to 67.
 its frame is still being sent, while a committed order's payload is still
 being copied to the buffer, while a discarded payload packet has not
 reached its ``tlast``, while the buffer's page reservation is being
-refilled, and after an order's last beat while a fast retransmission is
+refilled (except for a start whose ``order_ready`` bit is low, which is
+taken and answered REFUSED at once, so in those cycles ``s_start_ready``
+depends on ``s_start_session`` and ``s_start_type`` in the same cycle),
+and after an order's last beat while a fast retransmission is
 waiting or another transmit request has waited more than 256 cycles. The
 last rule keeps a continuous stream of orders from starving
 retransmissions and control segments. The wait is counted from the last
@@ -478,7 +514,9 @@ at most 4 cycles after the MAC beat holding it is accepted.
 
 The receive checks drop a frame with exactly one reason, the first that
 applies in the order of the drop reason codes (MAC_ERROR first, NO_SESSION
-last, then the session engine's reasons). TRUNCATED covers a frame shorter
+last). The session engine's reasons come after them, in the order of its
+checks rather than of their codes (see the reason table in the register
+map). TRUNCATED covers a frame shorter
 than its IPv4 total length, and a frame whose IPv4 header has IHL 5 and
 protocol 6 but that ends before the TCP header given by its data offset.
 Broadcast frames are dropped as DST_MAC. The option list is walked by its
@@ -680,9 +718,12 @@ is dropped as NO_SESSION).
 In TIME-WAIT, a segment with FIN and without SYN or RST whose FIN is at
 RCV.NXT - 1 (the peer's FIN again, with or without its data) is
 acknowledged and restarts the 2 MSL timer. It is not counted as a drop.
-PAWS still applies to it first. Any other unacceptable segment in
-TIME-WAIT is answered with an ACK and dropped as SEQ_WINDOW, and leaves
-the timer alone.
+PAWS still applies to it first. Any other acceptable segment without SYN
+or RST has its ACK processed and its text ignored (RFC 9293 section
+3.10.7.4). When the ACK passes its checks, the segment is not answered
+and not counted as a drop. It leaves the 2 MSL timer alone either way.
+Any other unacceptable segment without RST in TIME-WAIT is answered with
+an ACK and dropped as SEQ_WINDOW, and leaves the timer alone.
 
 An ACK below SND.UNA - MAX.SND.WND is dropped as ACK_INVALID and
 answered with a challenge ACK (RFC 5961 section 5.2), within the same
@@ -757,7 +798,8 @@ the refusal code, and a refused command raises a CMD_REFUSED exception.
    * - CLOSE
      - Stops new orders, waits until no order of the session is in flight,
        then sends FIN (ESTABLISHED and CLOSE-WAIT) or closes (SYN-SENT).
-     - The session is CLOSED or already closing (STATE).
+     - The session is CLOSED, in SYN-RECEIVED (it stays there) or already
+       closing (STATE).
    * - ABORT
      - Sends RST in a synchronised state, moves to CLOSED and returns the
        session's pages. No RST is sent from SYN-SENT.
@@ -797,7 +839,7 @@ stream off and the FIFO fills, new records are dropped and counted in
      - Data
    * - STATE_CHANGE
      - 1
-     - old state in [7:4], new state in [3:0]
+     - state before the event in [7:4], state after it in [3:0]
      - 0
    * - PEER_RST
      - 2
@@ -822,18 +864,27 @@ stream off and the FIFO fills, new records are dropped and counted in
      - the command's data word (the staged ISN or receive window, else 0)
    * - TEMPLATE
      - 7
-     - slot
-     - 0
+     - reserved, never raised
+     -
    * - ORDER_LENGTH
      - 8
      - 0
-     - payload beats in the packet, raised at its tlast
+     - payload beats in the packet
+
+Each event raises at most one STATE_CHANGE record, from the state before
+it to the state after it. A segment that acknowledges our FIN and carries
+the peer's FIN, for example, gives one record, FIN-WAIT-1 to TIME-WAIT.
+
+ORDER_LENGTH is raised at the tlast of every wrong-length packet of an
+accepted start, whatever the order's result, and never for the packet of
+a REFUSED start.
 
 Reset
 -----
 
 There is one clock and one reset, so a reset always resets the whole
-engine. It empties every FIFO and pipeline, invalidates every lookup
+engine. ``rst`` is synchronous and active high and has no minimum length,
+so a pulse of one cycle is a full reset. It empties every FIFO and pipeline, invalidates every lookup
 entry, marks every session CLOSED, disarms every timer, empties the free
 list, zeroes the counters and returns every register to its reset value
 in the register map (``doc/registers.rst``). RAM contents are
@@ -874,7 +925,9 @@ Where requests meet
        session's list was returned links its pages straight to the free
        list, so none leak.
    * - Abort on the deadline cycle
-     - ABORTED (the frame is poisoned either way).
+     - ABORTED when no commit was sampled by the cycle the MAC accepts
+       beat 5. After such a commit the abort raises LATE_STROBE and the
+       order stays SENT.
    * - Commit followed by abort, or both in one cycle
      - The first decides. In one cycle abort wins.
    * - ABORT, or an RTO or keepalive expiry at the retry limit, and a
@@ -1340,7 +1393,8 @@ Each request below is a one-cycle pulse from ``mtoe_rx_tcp``.
    * - ``ctl_*``
      - ``mtoe_tx_arb``
      - A control segment (``MTOE_CTL_*``). ACK requests of one session merge
-       into one frame. Duplicate ACKs are counted, up to three owed. RST
+       into one frame. Duplicate ACKs are counted, up to three owed
+       besides one granted. RST
        carries its SEQ in ``ctl_seq``, which is valid with ``ctl_valid``
        only. SYN and SYNACK set one flag, and
        the frame takes flags SYN and ACK when the session is SYN-RECEIVED
@@ -1440,11 +1494,16 @@ without a frame, so every pin is released:
   answered after the close, and a retransmission that was withdrawn and
   read again after its session closed.
 * SND.UNA of the session has moved since the read.
-* The read was a PREFETCH, and a FAST or RTO request of another session or
-  a newer PREFETCH needs the reader. A PREFETCH that gave way to another
-  session's retransmission is read again once the reader is free.
+* The read was a PREFETCH, and a FAST or RTO request of another session
+  needs the reader. A PREFETCH that gave way to another session's
+  retransmission is read again once the reader is free.
 
-One read is in progress at a time.
+One read is in progress at a time. A PREFETCH of another session does
+not take the reader from a held one. It waits and is read once the reader
+is free, for example after the held session's fast retransmission has
+ended. One PREFETCH waits at a time, the newest, except that a PREFETCH
+giving way to another session's retransmission replaces a waiting one
+whose session has a FAST or RTO request of its own.
 
 Inside the transmit path, ``tr_*`` reads the template RAM (data one cycle
 after the address). Every slot other than SYN reads the control template,
@@ -1461,7 +1520,12 @@ write in two cycles. A MAC that takes a beat every cycle can fill the
 queue under a long burst of parameter writes, and then ``prm_ready`` is
 low and the register block holds the write until it is taken.
 
-``fs_*`` passes the next frame from the arbiter to the frame engine. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
+``fs_*`` passes the next frame from the arbiter to the frame engine.
+``fs_abort`` asks the frame engine to cut the RTO retransmission in flight
+without a new frame, as a launch of a higher class would. The arbiter
+holds it while a fast retransmission of another session waits and that
+frame has not ended, and the frame engine cuts only a frame granted
+cuttable. ``txs_*`` pulses in the cycle after a frame's tlast is accepted, with
 its kind (``MTOE_STX_*``, CUT for a cut frame and POISON for a poisoned
 order).
 

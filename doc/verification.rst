@@ -134,8 +134,9 @@ Reference model
   (abort wins a tie), ABORTED, DEADLINE, WINDOW, STATE and SENT at the
   deadline, late fields with the newest byte winning, the 11-entry overlay
   for beats 16 and up (a field for such a beat that has not arrived takes
-  an entry until the order ends, and one that finds all 11 taken is
-  ignored), and every ignored strobe counted as a LATE_STROBE exception;
+  an entry until the cycle its payload beat is accepted, and one that
+  finds all 11 taken is ignored), and every ignored strobe counted as a
+  LATE_STROBE exception;
 * the retransmission buffer: segments of ceil(len/256) pages per session,
   the 64-page cap, the 1,024-page pool and reclaim on cumulative ACK, with
   every committed byte of the connection kept by its SEQ;
@@ -239,17 +240,18 @@ checksum example, an RFC 1624 incremental update, a handshake, in-order,
 out-of-order and overlapping data, PAWS, RST and SYN challenges, order
 results, page accounting across a sequence wrap, duplicate and partial
 ACKs, a window shrink, the FIN on the window edge, the old-ACK bound,
-readiness per type, simultaneous open, the full overlay, the last
-payload beat and a late-field fold on the deadline edges, the repeated FIN
-of TIME-WAIT and the window update from an ACK below SND.UNA).
+readiness per type, simultaneous open, the full overlay and the entries it
+gives back, the last payload beat and a late-field fold on the deadline
+edges, the repeated FIN of TIME-WAIT and the window update from an ACK
+below SND.UNA).
 
 Assumptions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The fold latency of a late field is given only at its ends: a field
-  sampled by t+10 always finishes, and one taken in the cycle before the
-  MAC accepts beat 5, or with a commit in that cycle, ends the order
-  DEADLINE. A late field taken between those, on a beat already received,
+  sampled by t+10 always finishes, and a folded one (beat below 16) taken
+  in the cycle before the MAC accepts beat 5, or with a commit in that
+  cycle, ends the order DEADLINE. A folded field taken between those,
   with the commit after it, could end SENT or DEADLINE. The testbench
   reports such stimulus as an error, and no test produces it.
 * A refused order is resolved at its start, so every commit, abort or late
@@ -280,9 +282,6 @@ Assumptions where the specification is open
 * The specification gives no reclaim latency, so the end-of-check
   comparison of FREE_PAGES with the model polls for up to 2,000 cycles
   before it fails. An ACK can enter while the readback command runs.
-* A late field for beat 16 or later keeps its overlay entry until the
-  order ends. The 11-entry limit is only tested with every field on its
-  own beat.
 * PAWS is not applied to a RST, as in the pseudo-code of RFC 7323
   appendix D, so an exact RST with an old TSval closes the session
   (``paws_edges``).
@@ -339,10 +338,34 @@ builds and runs ``dv/unit/NAME``, for example::
     rx_b2b             1  pass  --frames 1500
 
 A known failure stays in the list as ``fail``, and the same test has a
-line in the known issues. The runner fails on a test that fails against
-``pass`` and also on one that passes against ``fail``, so the list must be
-changed once the fault is fixed. A row that cannot run (no such
-testbench or test, or a failed build) is an error whatever it expects.
+line in the known issues. A ``fail`` row also gives, in double quotes, the
+errors that its run is expected to report, and an indented line of quoted
+texts carries on the row above::
+
+    fast_two_sessions  1  fail  "session 0 fast retransmission 22 cycles after its third duplicate ACK, bound 16"
+                                "target fast_retransmit_cycles missed"
+
+Each quoted text is looked for in the error lines of the run's log (the
+testbench's ``ERROR`` lines, checker ``%Error`` lines, an abort or
+timeout, and the capture check). The run counts as an expected failure
+only if every text is found and every error line holds one of them, so
+a check of that test that was passing cannot regress unseen. A missed
+target shows as the error ``target NAME missed``. The testbench prints
+at most 40 errors, and the line that says so is an error no row lists. A
+``fail`` row runs with ``+verilator+error+limit+1000``, so a checker
+failure does not stop the run and the later checks still report. Every
+listed test reports its checks to the end after its listed error.
+
+The runner fails on a test that fails against ``pass``, on one that
+passes against ``fail``, and on a ``fail`` row with an unlisted error or
+without a listed one, so the list must be changed once the fault is
+fixed. A row that cannot run (no such testbench or test, or a failed
+build) is an error whatever it expects.
+
+A checker failure prints ``%Error`` with the checker's file, line and
+assertion name, and stops the simulation, so the run exits nonzero
+without a ``PASS`` line. Under a higher error limit the run goes on, and
+the testbench still fails it on the simulator's error count.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +392,15 @@ testbench or test, or a failed build) is an error whatever it expects.
      - Late fields at t to t+10, sometimes two on one beat in adjacent
        cycles, against all 32 pacing phases (352 orders). Every frame must
        leave good with the model's bytes and a correct checksum.
+   * - ``late_commit_edges``
+     - Messages of 60 to 300 bytes at every pacing phase, the payload in by
+       r-2 and the commit in r, with one late field in r or in r-1. A field
+       for a received beat from 16 on gives SENT and a LATE_STROBE record.
+       One for a beat past the message, or for the bytes past the end of a
+       partial last beat, gives SENT and no record. One for an arrived beat
+       below 16 with bytes inside the message is still being folded and
+       gives DEADLINE with a poisoned frame. Results, frames and records are
+       checked against the rule and the model.
    * - ``line_rate_orders``
      - The MAC is ready in every cycle, so beat 5 is taken at t+7. Every
        type with commits from t+2 to t+8 and some late fields. The 8 and
@@ -400,12 +432,38 @@ testbench or test, or a failed build) is an error whatever it expects.
        16-cycle figure. A PREFETCH that gave way to a retransmission is
        read again, so the third case must meet it. The second case misses
        it and is listed as a known failure.
+   * - ``fast_cuts_rto``
+     - At 10 Gb/s, session 0 gets its third duplicate ACK while session
+       1's RTO retransmission of 1,024 bytes has 8 to 12 beats on the wire.
+       The RTO frame must be cut, the fast retransmission must leave within
+       the 16-cycle figure, and the RTO retransmission must follow whole.
+   * - ``fast_behind_held``
+     - The MAC holds tready low while session 2's duplicate ACK presents
+       beat 0, session 1's RTO expires and session 0's third duplicate ACK
+       comes in. Once the MAC takes beats again, the fast retransmission
+       must leave before the RTO retransmission, and no control frame may
+       start while it waits. Control rounds without the third duplicate
+       ACK check that the RTO retransmission cuts the ACK and leaves first.
+   * - ``fast_dupack_mix``
+     - With the MAC taking every beat, duplicate ACKs come in the order 0,
+       0, 1, 1, 0 with 2 to 12 idle cycles between frames. Session 0's fast
+       retransmission must meet the 16-cycle figure, as it does with
+       session 0 alone and the same gaps.
    * - ``reset_traffic``
      - Reset during delivery (one bad status beat), during a
        MAC receive frame, during an order frame and its payload packet, and
        during a register write. In the first cycle after each reset a
        frame, an order start and a register access are presented and must
        be accepted. The engine then carries traffic normally.
+   * - ``reset_one_cycle``
+     - Sessions 0 and 1 ESTABLISHED with their templates built and traffic
+       in both directions. ``rst`` is raised for exactly one cycle during
+       an order frame, during a received frame (with delivery open) and
+       during an RTO retransmission. After each, a frame, an order start
+       and a register access in the first cycle must be taken, every
+       session must read back CLOSED with no ``order_ready`` bit, and
+       both sessions must open again and carry an order and peer data.
+       No checker may fail.
    * - ``dr1_rto_stop``
      - The peer's ACK for all data lands from 6 cycles before to 10 cycles
        after the next commit, whose frame is lost. The RTO must resend it.
@@ -488,10 +546,10 @@ testbench or test, or a failed build) is an error whatever it expects.
        are still running, and no frame may be cut.
    * - ``start_behind``
      - An order start while a delayed ACK, an RTO retransmission and a
-       fast retransmission are each six beats on the wire. After the beat
-       already on the bus in t+1, the frame in flight must end with its
-       next beat (tlast and tuser), the order's
-       beat 0 must be presented in the cycle after that beat is taken,
+       fast retransmission are each six beats on the wire. The frame in
+       flight must end with a cut beat (tlast and tuser), at most two of
+       its beats may be taken after the start cycle, the order's
+       beat 0 must be presented in the cycle after the cut beat is taken,
        and the cut frame must be sent again later.
    * - ``syn_behind_orders``
      - Orders back to back on sessions 0 to 2 while sessions 0 to 7
@@ -582,6 +640,15 @@ testbench or test, or a failed build) is an error whatever it expects.
        must all land, and the same on beats 16 to 24 of a 200-byte
        message, whose last beat is 24. Every frame must carry the model's
        bytes.
+   * - ``overlay_shared``
+     - A 240-byte message, its payload one beat a cycle from t. Twelve
+       fields over nine beats from 16 on must all land, the newest byte
+       winning. With beats 16 to 26 holding all 11 entries from t to t+10,
+       a field for beat 28 in t+16, when beat 16 is accepted, must be
+       ignored with a LATE_STROBE record, and one in t+17 must take the
+       freed entry and reach the wire. Each case runs at three MAC pacing
+       phases, and every frame must carry the model's bytes and a good
+       checksum.
    * - ``syn_challenge``
      - A SYN at RCV.NXT and one inside the window must each draw one
        challenge ACK, count as SYN_CHALLENGE and leave the session
@@ -668,8 +735,9 @@ testbench or test, or a failed build) is an error whatever it expects.
    * - ``deadline_edges``
      - Orders built on the cycle r in which the MAC accepts beat 5, for all
        32 pacing phases and with the MAC ready in every cycle. The last
-       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field in
-       r-1 or with the commit in r gives DEADLINE, a commit in r counts and
+       payload beat in r-2 gives SENT and in r-1 DEADLINE, a late field on
+       beat 1 in r-1 or with the commit in r gives DEADLINE, a commit in r
+       counts and
        one in r+1 does not, and a field after the deciding commit is
        ignored. Each case must also be the one the model predicts.
    * - ``rx_window_edges``
@@ -1101,6 +1169,28 @@ testbench or test, or a failed build) is an error whatever it expects.
      - The reset of ``probe_reset_copies``, after which every parameter
        but the message lengths and ``ISN`` is written again with new
        values. The same checks hold with the new values.
+   * - ``probe_param_strobes``
+     - A session is written whole, another session then writes one of its
+       parameter registers, and the first session writes part of it:
+       ``IP_PARAMS`` with ``wstrb`` 0001, the peer port half of ``PORTS``
+       (0011) and the upper half of ``PEER_MAC_LO`` (1100). Each partial
+       write must be answered SLVERR, the shadow must still read the
+       other session's value, and the session's SYN must carry what was
+       written whole (TTL 64 and DSCP 57, the old ports, the old MAC).
+       Because INSERT takes the last key written for any session, the
+       ``PORTS`` case stages the key again under an unused ``SESSION``.
+       The session then runs an order and peer data.
+   * - ``probe_reset_answered_write``
+     - Session 0 is ESTABLISHED and session 1 CLOSED with every parameter
+       written (TTL 17, DSCP 5). With the MAC taking a beat every cycle,
+       an order of session 0 starts in cycle t, and a write of session
+       1's ``IP_PARAMS`` (TTL 99, DSCP 33) is taken in t + k for k from 0
+       to 5. ``rst`` rises for two cycles in the cycle after ``bvalid``,
+       whenever that comes. Only the 4-tuple and ``ISN`` are written
+       again before INSERT and OPEN, and the SYN must carry TTL 99 and
+       DSCP 33. The same runs for ``TCP_PARAMS`` (MSS 1000, window scale
+       5) against the SYN's options. A SYN that passes is answered and
+       the connection runs an order.
    * - ``probe_owed_rst_busy``
      - Session 1 is ABORTed with the MAC holding ``tready`` low, and
        DELETE waits for its RST. INSERT, OPEN, CLOSE, ABORT, READBACK,
@@ -2556,11 +2646,12 @@ testbench failed on each, also with the checker left out of the build.
 Status
 ------
 
-Every test in the list ends with its expected status. Three rows are
+Every test in the list ends with its expected status. Six rows are
 expected to fail (``fast_two_sessions`` and ``owed_rst_write_paced`` with
-seed 1, both on the fast-retransmission wait, and ``rx_latency_held``,
-whose stimulus does not reach the held-back event it is written for), and
-the known issues give the reasons. The list runs in a few minutes of
+seed 1, both on the fast-retransmission wait, ``rx_latency_held``, whose
+stimulus does not reach the held-back event it is written for, and
+``probe_param_strobes``, ``probe_reset_answered_write`` and
+``reset_one_cycle``), and the known issues give the reasons. The list runs in a few minutes of
 simulation when ``make test`` runs the tests one after another, and the
 two 15,000-frame fuzz runs take most of that. ``make -C dv/tb fuzz-long``
 runs the 200,000-frame fuzz on every fuzz seed of the list.

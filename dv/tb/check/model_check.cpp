@@ -471,14 +471,113 @@ static void simultaneous_open() {
   CHECK(second.established && m.state == kEstablished && m.snd_una == m.iss + 1 && m.snd_wnd == 2000);
 }
 
-// The twelfth field for a beat not yet arrived, 16 or later, finds the overlay full
+// Overlay entries are counted in beats, so only a twelfth beat of 16 or more finds it full
 static void overlay() {
   OrderRecord o;
   o.start_cycle = 100;
-  for (int k = 0; k < 12; k++) o.late.push_back({100u + (uint64_t)k, 16 + k % 4, 1, 0});
+  o.payload_beats = 30;
+  for (int k = 0; k < 12; k++) o.late.push_back({100u + (uint64_t)k, 16 + k % 9, 1, 0});
   o.late.push_back({112, 4, 1, 0});
-  std::vector<bool> refused = overlay_refused(o, 200);
+  std::vector<bool> refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 0);
+
+  o.late.clear();
+  for (int k = 0; k < 11; k++) o.late.push_back({100u + (uint64_t)k, 16 + k, 1, 0});
+  o.late.push_back({111, 27, 1, 0});
+  o.late.push_back({112, 16, 2, 0});
+  o.late.push_back({113, 31, 1, 0});
+  refused = overlay_refused(o, 240, 200);
   CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
+
+  // Beat 16, taken in 116, gives its entry back then, so beat 28 finds the overlay full in 116
+  // and takes the entry in 117. A field for beat 16 itself in 116 still shares its entry.
+  o.late.clear();
+  for (int k = 0; k < 11; k++) o.late.push_back({100u + (uint64_t)k, 16 + k, 1, 0});
+  o.late.push_back({116, 28, 1, 0});
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 1 && refused[11]);
+  o.late.back().cycle = 117;
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 0);
+  o.late.back() = {116, 16, 2, 0};
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 0);
+
+  // Each entry is free one cycle after its own beat is taken. With beats 17 and up stalled by
+  // 20 cycles, beat 27 takes the entry of beat 16 in 117, beat 28 finds none in 118 or in 137
+  // (beat 17 taken), and beat 29 takes the entry of beat 17 in 138.
+  o.late.clear();
+  for (int k = 0; k < 11; k++) o.late.push_back({100u + (uint64_t)k, 16 + k, 1, 0});
+  o.late.push_back({117, 27, 1, 0});
+  o.late.push_back({118, 28, 1, 0});
+  o.late.push_back({137, 28, 2, 0});
+  o.late.push_back({138, 29, 1, 0});
+  for (int k = 0; k < 30; k++) o.beat_cycles.push_back(100u + (uint64_t)k + (k >= 17 ? 20 : 0));
+  refused = overlay_refused(o, 240, 200);
+  CHECK(std::count(refused.begin(), refused.end(), true) == 2 && !refused[11] && refused[12] && refused[13] &&
+        !refused[14]);
+  o.beat_cycles.clear();
+
+  // A beat taken late has not arrived, so its field still takes an entry
+  o.late.clear();
+  o.late.push_back({120, 18, 1, 0});
+  CHECK(beat_arrived(o, 18, 120));
+  for (int k = 0; k < 30; k++) o.beat_cycles.push_back(100u + (uint64_t)k + (k >= 10 ? 40 : 0));
+  CHECK(!beat_arrived(o, 18, 120) && beat_arrived(o, 9, 120));
+}
+
+// A field on the last beat whose bytes all lie past a 60-byte message is not folded
+static void tail_field() {
+  Fixture x;
+  x.establish(60000);
+  x.engine.sessions[0].cfg.msg_len[0] = 60;
+  OrderRecord o;
+  o.session = 0;
+  o.type = 0;
+  o.start_cycle = 100;
+  o.payload_beats = 8;
+  o.tlast_beat = 7;
+  o.last_beat_cycle = 107;
+  o.commit_cycle = 112;
+  o.payload = Bytes(60, 0x11);
+  o.late.push_back({112, 7, 0xf0, 0});
+  OrderOutcome tail = x.engine.resolve(o, 112, false);
+  CHECK(tail.result == kSent && tail.late_records.empty());
+  o.late.back().mask = 0x18;
+  CHECK(x.engine.resolve(o, 112, false).result == kDeadline);
+}
+
+// Fields taken in r-1 or with the commit in r on a 300-byte message (38 beats). Only a fold of
+// an arrived beat below 16 is too late. A received beat from 16 on is reported, and a beat past
+// the message, or the bytes past its end in beat 37, are dropped without a record.
+static void late_fields_at_commit() {
+  Fixture x;
+  x.establish(60000);
+  OrderRecord o;
+  o.session = 0;
+  o.type = 1;
+  o.start_cycle = 100;
+  o.payload_beats = 38;
+  o.tlast_beat = 37;
+  o.last_beat_cycle = 137;
+  o.commit_cycle = 140;
+  o.payload = Bytes(300, 0x5a);
+  const int64_t r = 140;
+  for (int64_t cycle : {r - 1, r}) {
+    o.late = {{(uint64_t)cycle, 20, 0x0f, 0x01020304}};
+    OrderOutcome received = x.engine.resolve(o, r, false);
+    CHECK(received.result == kSent && received.late_records.size() == 1 && received.payload[160] == 0x5a);
+    for (int beat : {38, 39, 127}) {
+      o.late = {{(uint64_t)cycle, beat, 0xff, 0}};
+      OrderOutcome past = x.engine.resolve(o, r, false);
+      CHECK(past.result == kSent && past.late_exceptions == 0 && past.late_records.empty());
+    }
+    o.late = {{(uint64_t)cycle, 37, 0xf0, 0}};
+    OrderOutcome tail = x.engine.resolve(o, r, false);
+    CHECK(tail.result == kSent && tail.late_exceptions == 0 && tail.late_records.empty());
+    o.late = {{(uint64_t)cycle, 15, 0x01, 0}};
+    CHECK(x.engine.resolve(o, r, false).result == kDeadline);
+  }
 }
 
 int main() {
@@ -490,6 +589,8 @@ int main() {
   window_and_ready();
   simultaneous_open();
   overlay();
+  late_fields_at_commit();
+  tail_field();
   time_wait_fin();
   window_update_rule();
   printf("%s model_check (%d failures)\n", failures ? "FAIL" : "PASS", failures);

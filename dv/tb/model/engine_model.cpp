@@ -843,19 +843,46 @@ uint64_t EngineModel::launch_delay(int payload_beats) {
   return payload_beats > kFitBeats ? (uint64_t)(payload_beats - kFitBeats) : 0;
 }
 
-// A field for beat 16 or later takes an overlay entry until the order ends, and one that finds
-// all entries taken is ignored like a late strobe
-std::vector<bool> overlay_refused(const OrderRecord& order, uint64_t until_cycle) {
+bool beat_arrived(const OrderRecord& order, int beat, uint64_t cycle) {
+  if (!order.beat_cycles.empty()) return beat < (int)order.beat_cycles.size() && order.beat_cycles[beat] < cycle;
+  return beat < order.payload_beats && order.start_cycle + (uint64_t)beat < cycle;
+}
+
+// A field with no byte inside the message is dropped whatever its beat, so it is neither folded,
+// nor held in the overlay, nor reported
+static bool inside_message(const OrderRecord::Late& late, uint32_t length) {
+  for (int i = 0; i < 8; i++)
+    if ((late.mask >> i & 1) && (uint32_t)late.beat * 8 + (uint32_t)i < length) return true;
+  return false;
+}
+
+// A field for a beat of 16 or more that has not arrived takes that beat's overlay entry, or
+// shares it when the beat holds one already. An entry is given back in the cycle its payload
+// beat is taken and is free for another beat from the next cycle on. A field for a new beat
+// that finds all entries taken is ignored like a late strobe. Fields wholly past the message
+// are dropped and take no entry.
+std::vector<bool> overlay_refused(const OrderRecord& order, size_t length, uint64_t until_cycle) {
   std::vector<bool> refused(order.late.size(), false);
-  int entries = 0;
-  for (size_t i = 0; i < order.late.size(); i++) {
+  std::vector<int> held;
+  std::vector<size_t> by_cycle(order.late.size());
+  for (size_t i = 0; i < by_cycle.size(); i++) by_cycle[i] = i;
+  std::stable_sort(by_cycle.begin(), by_cycle.end(),
+                   [&](size_t a, size_t b) { return order.late[a].cycle < order.late[b].cycle; });
+  for (size_t i : by_cycle) {
     const OrderRecord::Late& late = order.late[i];
-    if (late.cycle > until_cycle || late.beat < kFlopBeats) continue;
-    if (late.cycle > order.start_cycle + (uint64_t)late.beat) continue;
-    if (entries == kOverlayEntries)
+    if (late.cycle > until_cycle || late.beat < kFlopBeats || !inside_message(late, (uint32_t)length)) continue;
+    if (beat_arrived(order, late.beat, late.cycle)) continue;
+
+    // Entries whose beat was taken before this cycle
+    held.erase(std::remove_if(held.begin(), held.end(),
+                              [&](int beat) { return beat_arrived(order, beat, late.cycle); }),
+               held.end());
+
+    if (std::find(held.begin(), held.end(), late.beat) != held.end()) continue;
+    if ((int)held.size() == kOverlayEntries)
       refused[i] = true;
     else
-      entries++;
+      held.push_back(late.beat);
   }
   return refused;
 }
@@ -865,17 +892,17 @@ Bytes apply_late_fields(const OrderRecord& order, size_t length, uint64_t until_
   Bytes bytes = order.payload;
   bytes.resize(length, 0);
   *ignored = 0;
-  std::vector<bool> refused = overlay_refused(order, until_cycle);
+  std::vector<bool> refused = overlay_refused(order, length, until_cycle);
   for (size_t i = 0; i < order.late.size(); i++) {
     const OrderRecord::Late& late = order.late[i];
     if (late.cycle > until_cycle || refused[i]) {
       (*ignored)++;
       continue;
     }
-    if (late.beat >= kFlopBeats && late.cycle > order.start_cycle + (uint64_t)late.beat) continue;
-    for (int i = 0; i < 8; i++) {
-      size_t at = (size_t)late.beat * 8 + i;
-      if ((late.mask >> i & 1) && at < length) bytes[at] = (uint8_t)(late.data >> (8 * i));
+    if (late.beat >= kFlopBeats && beat_arrived(order, late.beat, late.cycle)) continue;
+    for (int lane = 0; lane < 8; lane++) {
+      size_t at = (size_t)late.beat * 8 + lane;
+      if ((late.mask >> lane & 1) && at < length) bytes[at] = (uint8_t)(late.data >> (8 * lane));
     }
   }
   return bytes;
@@ -947,7 +974,8 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
     // cannot finish in time. Between t+10 and that the specification gives no fold latency.
     bool fold_busy = false;
     for (const OrderRecord::Late& late : order.late) {
-      bool folded = late.cycle > order.start_cycle + (uint64_t)late.beat && late.beat < kFlopBeats;
+      bool folded = late.beat < kFlopBeats && beat_arrived(order, late.beat, late.cycle) &&
+                    inside_message(late, length);
       if (!folded || (int64_t)late.cycle > decided) continue;
       if ((int64_t)late.cycle + 1 >= beat5_cycle)
         fold_busy = true;
@@ -973,12 +1001,12 @@ OrderOutcome EngineModel::resolve(const OrderRecord& order, int64_t beat5_cycle,
 
   // Every strobe or late field after the deciding one is ignored and reported
   out.payload = apply_late_fields(order, length, (uint64_t)decided, &out.late_exceptions);
-  std::vector<bool> refused = overlay_refused(order, (uint64_t)decided);
+  std::vector<bool> refused = overlay_refused(order, length, (uint64_t)decided);
   for (size_t i = 0; i < order.late.size(); i++) {
     const OrderRecord::Late& late = order.late[i];
     bool too_late = (int64_t)late.cycle > decided;
-    bool beat_gone = late.beat >= kFlopBeats && (int64_t)late.cycle <= decided &&
-                     late.cycle > order.start_cycle + (uint64_t)late.beat;
+    bool beat_gone = late.beat >= kFlopBeats && inside_message(late, length) && (int64_t)late.cycle <= decided &&
+                     beat_arrived(order, late.beat, late.cycle);
     if (beat_gone) out.late_exceptions++;
     if (too_late || beat_gone || refused[i])
       out.late_records.push_back({2, late_field_data(late.beat, late.mask)});

@@ -126,6 +126,7 @@ module tb;
   logic fs_cut;
   logic fs_cuttable;
   logic fs_rr_release;
+  logic fs_abort;
   logic fs_end_valid;
   logic [SESSION_W-1:0] fs_end_session;
   logic [`MTOE_STX_W-1:0] fs_end_kind;
@@ -268,6 +269,7 @@ module tb;
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
+      .fs_abort      (fs_abort),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -324,6 +326,7 @@ module tb;
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
+      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),
@@ -978,6 +981,174 @@ module tb;
     m_snd_nxt[b] += ord_pay.size();
     m_ip_id[b]++;
     m_ip_id[r]++;
+  endtask
+
+  // A fast retransmission that leaves within 2 cycles of its request
+  task automatic fast_prompt(int r, string what);
+    bytes_t exp_r;
+    Frame   fr;
+    longint t0;
+    exp_r = expect_rtx(r);
+    t0 = cycle;
+    rtx(r, `MTOE_RTX_FAST);
+    get_frame(fr);
+    compare(fr, exp_r, what);
+    if (fr.first_cycle > t0 + 2) begin
+      error($sformatf("%s: first beat %0d cycles after the request", what, fr.first_cycle - t0));
+    end
+    m_ip_id[r]++;
+  endtask
+
+  // A held PREFETCH stays when another session prefetches, and the newer
+  // one is read once the first session's frame has ended, so both FAST
+  // requests leave at once
+  task automatic prefetch_kept(int r, int q, string what);
+    int reads_before;
+    @(negedge clk);
+    reads_before = reads;
+    rtx(r, `MTOE_RTX_PREFETCH);
+    tick(12);
+    rtx(q, `MTOE_RTX_PREFETCH);
+    tick(12);
+    fast_prompt(r, {what, " first session"});
+    tick(12);
+    if (reads != reads_before + 2) begin
+      error($sformatf("%s: %0d buffer reads, expected 2", what, reads - reads_before));
+    end
+    fast_prompt(q, {what, " second session"});
+  endtask
+
+  // A held PREFETCH that gives way to another session's FAST is read again
+  // after that frame, also when the newer PREFETCH sat in the queue
+  task automatic prefetch_requeued(int r, int q, string what);
+    bytes_t exp_q;
+    Frame   fq;
+    @(negedge clk);
+    rtx(r, `MTOE_RTX_PREFETCH);
+    tick(12);
+    rtx(q, `MTOE_RTX_PREFETCH);
+    tick(4);
+    exp_q = expect_rtx(q);
+    rtx(q, `MTOE_RTX_FAST);
+    get_frame(fq);
+    compare(fq, exp_q, {what, " second session"});
+    m_ip_id[q]++;
+    tick(12);
+    fast_prompt(r, {what, " first session"});
+  endtask
+
+  // A FAST or RTO retransmission whose descriptor is still being read goes
+  // before a control request made in the same cycle, so the control frame is
+  // neither granted ahead of it nor cut by it
+  task automatic rtx_before_ctl(int a, int r, int kind, string what);
+    bytes_t exp_a;
+    bytes_t exp_r;
+    Frame   fa;
+    Frame   fr;
+    exp_a = expect_ctl(a, `MTOE_CTL_ACK, 0);
+    exp_r = expect_rtx(r);
+    @(negedge clk);
+    ctl_valid   = 1;
+    ctl_session = SESSION_W'(a);
+    ctl_kind    = `MTOE_CTL_ACK;
+    rtx(r, kind);
+    ctl_valid = 0;
+    get_frame(fr);
+    compare(fr, exp_r, {what, " retransmission"});
+    m_ip_id[r]++;
+    get_frame(fa);
+    compare(fa, exp_a, {what, " control frame"});
+    apply_ctl(a, `MTOE_CTL_ACK);
+  endtask
+
+  // The MAC holds tready low. A duplicate ACK of session c is presented,
+  // an RTO retransmission of session b cuts it, and then session a asks for
+  // a fast retransmission with nothing prefetched. Once the MAC takes beats
+  // again b's frame is cut on its first beat, and the fast retransmission
+  // leaves before b's frame and the duplicate ACK are sent again.
+  task automatic fast_behind_rto(int c, int b, int a, string what);
+    bytes_t exp_c;
+    bytes_t exp_b;
+    bytes_t exp_a;
+    Frame   f;
+    longint begun;
+    mac_mode = MODE_HOLD;
+    exp_c = expect_ctl(c, `MTOE_CTL_DUPACK, 0);
+    ctl(c, `MTOE_CTL_DUPACK);
+    while (!tvalid) @(negedge clk);
+    exp_b = expect_rtx(b);
+    rtx(b, `MTOE_RTX_RTO);
+    begun = cycle;
+    while (!(fs_valid && fs_ready && fs_kind == `MTOE_STX_RTX_RTO && fs_session == b)) begin
+      @(negedge clk);
+      if (cycle - begun > 100) begin
+        error({what, ": RTO retransmission never granted"});
+        return;
+      end
+    end
+    tick(3);
+    exp_a = expect_rtx(a);
+    rtx(a, `MTOE_RTX_FAST);
+    tick(30);
+    mac_mode = MODE_FULL;
+    get_frame(f);
+    compare_cut(f, exp_c, {what, " cut duplicate ACK"});
+    get_frame(f);
+    compare_cut(f, exp_b, {what, " cut RTO retransmission"});
+    if (f.beats != 2) error($sformatf("%s: RTO retransmission cut after %0d beats", what, f.beats));
+    get_frame(f);
+    compare(f, exp_a, {what, " fast retransmission"});
+    m_ip_id[a]++;
+    get_frame(f);
+    compare(f, exp_b, {what, " RTO retransmission again"});
+    m_ip_id[b]++;
+    get_frame(f);
+    compare(f, exp_c, {what, " duplicate ACK again"});
+    apply_ctl(c, `MTOE_CTL_DUPACK);
+  endtask
+
+  // A fast retransmission requested while another session's RTO
+  // retransmission is on the wire cuts that frame on its next beat, and the
+  // RTO retransmission is sent again whole afterwards. The fast frame's
+  // beat 0 comes at most FAST_AFTER_CUT cycles after the cut beat is taken:
+  // the end report and the idle reader (2), the read request (1), the model
+  // buffer's answer (4), the held descriptor and its grant (1), and beat 0
+  // two cycles after the grant.
+  localparam int FAST_AFTER_CUT = 10;
+
+  task automatic fast_cuts_rto(int b, int a, int beats, string what);
+    bytes_t exp_b;
+    bytes_t exp_a;
+    Frame   fb;
+    Frame   fa;
+    int     taken;
+    longint t0;
+    exp_b = expect_rtx(b);
+    @(negedge clk);
+    rtx(b, `MTOE_RTX_RTO);
+    while (!(presented && rx_cur.beats >= beats)) @(negedge clk);
+    taken = rx_cur.beats;
+    exp_a = expect_rtx(a);
+    t0 = cycle;
+    rtx(a, `MTOE_RTX_FAST);
+    get_frame(fb);
+    get_frame(fa);
+    compare_cut(fb, exp_b, {what, " cut RTO retransmission"});
+    if (fb.beats > taken + 2) begin
+      error($sformatf("%s: RTO retransmission cut after %0d beats, %0d taken at the request",
+                      what, fb.beats, taken));
+    end
+    compare(fa, exp_a, {what, " fast retransmission"});
+    m_ip_id[a]++;
+    if (fa.first_cycle > fb.last_cycle + FAST_AFTER_CUT) begin
+      error($sformatf("%s: fast retransmission %0d cycles after the cut beat", what,
+                      fa.first_cycle - fb.last_cycle));
+    end
+    $display("%s: beat 0 %0d cycles after the request, %0d after the cut beat", what,
+             fa.first_cycle - t0, fa.first_cycle - fb.last_cycle);
+    get_frame(fb);
+    compare(fb, exp_b, {what, " RTO retransmission again"});
+    m_ip_id[b]++;
   endtask
 
   // A session that closes drops every request but the owed RST, whether it
@@ -1932,7 +2103,13 @@ module tb;
       cut_once(0, 1, $sformatf("m%0d cut once", mode));
       cut_once(3, 2, $sformatf("m%0d cut once 2", mode));
       fast_behind_order(1, 2, $sformatf("m%0d fast behind order", mode));
+      prefetch_kept(1, 2, $sformatf("m%0d prefetch kept", mode));
+      prefetch_requeued(3, 0, $sformatf("m%0d prefetch read again", mode));
+      rtx_before_ctl(0, 1, `MTOE_RTX_FAST, $sformatf("m%0d fast before a control frame", mode));
+      rtx_before_ctl(3, 2, `MTOE_RTX_RTO, $sformatf("m%0d RTO before a control frame", mode));
+      fast_cuts_rto(1, 2, 10, $sformatf("m%0d fast cuts an RTO retransmission", mode));
     end
+    fast_behind_rto(2, 3, 1, "fast behind a cutting RTO retransmission");
 
     wait fork;
     connect(5);
