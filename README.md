@@ -231,6 +231,8 @@ buffers at inputs that another unit's flop drives.
 | `mtoe_conn_mgr` | full | 3,544 | 0 | +47 / +265 ps | +6.1 / +11.6 ps | 0 | 0 | budget |
 | `mtoe_rx_parse` | full | 9,134 | 0 | +471 / +723 ps | +32.9 / +15.5 ps | 0 | 0 | budget |
 | `mtoe_stats` | full | 3,679 | 1 | +592 / +964 ps | +7.5 / +5.2 ps | 0 | 0 | budget |
+| `mtoe_exc` | full | 5,150 | 1 | +580 / +739 ps | +17.7 / +0.1 ps | 0 | 0 | budget |
+| `mtoe_tx_arb` | full | 11,033 | 1 | +16.1 / +142 ps | +24.5 / +9.3 ps | 0 | 0 | budget |
 | `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 | flat |
 | `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 | flat |
 | `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 | flat |
