@@ -11,10 +11,10 @@ other.
 Failing tests
 -------------
 
-Every unit testbench passes. Four rows of ``dv/tests/tests.txt`` are
+Every unit testbench passes. Two rows of ``dv/tests/tests.txt`` are
 expected to fail: one because its stimulus does not reach the case it
-measures, one on the loss-recovery figure behind another session's RTO
-retransmission, and two on faults at the register path:
+measures, and one on the loss-recovery figure behind another session's
+RTO retransmission:
 
 * ``fast_cuts_rto`` with seed 1. Session A's fast retransmission cuts
   session B's RTO retransmission on the wire and goes out before B's
@@ -32,24 +32,6 @@ retransmission, and two on faults at the register path:
   and the test fails on that check. Its latency over those segments was 3
   cycles. The latency of a segment behind a held-back one is therefore not
   measured (below).
-
-* ``probe_param_strobes`` with seed 1. A write to a session parameter
-  register with only some byte strobes set must be answered SLVERR and
-  change nothing. The engine answers OKAY, merges the strobed bytes into
-  the one shadow, which holds the value last written for another session,
-  and sends the merged word to the units as the whole value for the
-  current session. Session 2's SYN then carries the DSCP of session 1, a
-  16-bit write of ``PORTS`` gives the SYN another session's local port,
-  and a 16-bit write of ``PEER_MAC_LO`` sends it to a mixed address.
-
-* ``probe_reset_answered_write`` with seed 1. A parameter write answered
-  before a reset must be kept by every unit. With the MAC taking a beat
-  every cycle, a write of ``IP_PARAMS`` or ``TCP_PARAMS`` taken up to 4
-  cycles after an order starts is answered while it still waits in the
-  template unit's queue, and the reset 1 cycle after the response empties
-  that queue. The SYN after the reset then carries the older TTL and DSCP,
-  or the older MSS and window scale. A write taken 5 cycles after the
-  start is kept.
 
 Targets not yet met or not measured
 -----------------------------------

@@ -1064,11 +1064,7 @@ the testbench still fails it on the simulator's error count.
        has it. The MAC model must never offer more than 15 beats in 32
        cycles, it must take beats at no less than half that rate around
        the writes and during the waits, and at least one write must wait
-       more than 8 cycles. Seed 1 is listed as a known failure, because
-       one of its fast retransmissions leaves 23 cycles after the third
-       duplicate ACK on an idle link after other sessions' duplicate ACKs
-       came in between (the case of ``fast_two_sessions``), and seed 2
-       passes.
+       more than 8 cycles. Seeds 1 and 2 pass.
    * - ``owed_rst_write_busy``
      - The trials of ``owed_rst_write_paced`` with the MAC ready in every
        cycle and a bound of 1,300 cycles. The MAC must take a beat in at
@@ -1082,7 +1078,11 @@ the testbench still fails it on the simulator's error count.
        an ACK granted in the idle cycle between is withdrawn, and these
        withdrawals must not restart the wait. Every lower-class frame must
        follow an order directly, whole and uncut, with the next start two
-       cycles after that order's tlast. The fast
+       cycles after that order's tlast. The one exception is a control
+       frame granted in that idle cycle and cut by a retransmission asked
+       for in the next one, which then serves the hold. The start may then
+       wait for the fast retransmission's grant, and the cut frame's next
+       attempt, which cannot be cut, is not held to the wait. The fast
        retransmission must take the first hold after its request and the
        RTO retransmission the first hold after its expiry, ahead of the
        ACKs. Counting from the previous hold's grant (the cycle after its
@@ -1392,11 +1392,15 @@ Register unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/unit/regs`` runs ``mtoe_regs`` and ``mtoe_stats`` together behind an
-AXI4-Lite master with random handshake timing, with models of the
-template's parameter queue and of the connection manager. It checks the
-reset value and field mask of every register, random reads and writes
-against a register model, a burst of parameter writes against a slow
-queue, SLVERR on unmapped addresses, the command handshake with BUSY and
+AXI4-Lite master with random handshake timing, with a parameter bus
+consumer that stalls at random and a model of the connection manager. It
+checks the reset value and field mask of every register, random reads and
+writes against a register model, a burst of parameter writes against a
+consumer that stalls most cycles, SLVERR on unmapped addresses and on
+every partial strobe pattern of every parameter register (the shadow and
+the parameter bus unchanged, the response in the cycle after the write,
+and a whole write answered two cycles after it is taken), the command
+handshake with BUSY and
 READBACK, and resets in mid-traffic and during the first sweep. Count
 events are random and the testbench keeps its own count of each, so every
 counter read, also one taken while the counters count, is compared with
@@ -2315,12 +2319,12 @@ Measured targets
      - ``unit:tx_ctrl``
      - Handshake (the cycle before ``prm_valid``) to ``bvalid`` (the cycle
        after the take), see below. Eight writes.
-     - 92, template read in about 45 % of the cycles
+     - 42, template read in about 47 % of the cycles
    * - Held parameter write, MAC taking every beat
      - 1,300 cycles
      - ``unit:tx_ctrl``
      - As above.
-     - 273, template read in about 85 % of the cycles
+     - 101, template read in about 85 % of the cycles
 
 The engine's own loss-recovery budget is 2 cycles from the session
 engine's decision, which the bound checkers measure. The port-level figure
@@ -2331,19 +2335,25 @@ the bound.
 
 In the held-write case of ``dv/unit/tx_ctrl`` (``held_write_bound``)
 sessions 0 to 3 send control frames, RTO retransmissions of 2-byte
-segments and aborted orders that cut the control frames, the parameter
-queue is filled to its 16 writes, and session 5, CLOSED with a RST owed,
-starts its SYN-slot build in the cycle the write arrives. The case fails
-if the wait passes the bound, if the write is taken before the build is
-done, if fewer than 16 writes were queued, if the template was read in
-fewer than a quarter of the cycles, or if more than 37 reads came in a
-row. This traffic stays well below the worst case worked out in the
+segments and aborted orders that cut the control frames, and session 5,
+CLOSED with a RST owed, starts its SYN-slot build in the cycle the write
+arrives. The case fails if the wait passes the bound, if the write is
+taken before the build is done, if the template was read in fewer than a
+quarter of the cycles, or if more than 37 reads came in a row. This traffic stays well below the worst case worked out in the
 architecture document (at most 14 reads in a row against 37), so the
 measured waits say little about how close the bounds are. With the two
-bounds cut to 30 and 130 cycles in a copy of the testbench, all 16 writes
+bounds cut to 30 and 80 cycles in a copy of the testbench, all 16 writes
 failed the case. The 200-cycle bound with ``tready`` held low is checked
 at the top level (``owed_rst_write_stall``), and the two other bounds are
 not yet checked there.
+
+The same testbench also checks that a parameter write survives a reset
+once it has been taken (``prm_across_reset``). A CLOSED session's
+``IP_PARAMS`` is written 0 to 4 cycles into an order that reads the
+template, the engine is reset in the cycle the write's response would be
+valid or in the next one, and the session's SYN after the reset must carry
+the new TTL and DSCP. All ten cases failed on the RTL that queued
+parameter writes in the template unit.
 
 Mutants
 -------
@@ -2646,12 +2656,11 @@ testbench failed on each, also with the checker left out of the build.
 Status
 ------
 
-Every test in the list ends with its expected status. Six rows are
-expected to fail (``fast_two_sessions`` and ``owed_rst_write_paced`` with
-seed 1, both on the fast-retransmission wait, ``rx_latency_held``, whose
-stimulus does not reach the held-back event it is written for, and
-``probe_param_strobes``, ``probe_reset_answered_write`` and
-``reset_one_cycle``), and the known issues give the reasons. The list runs in a few minutes of
+Every test in the list ends with its expected status. Two rows are
+expected to fail (``fast_cuts_rto``, on the loss-recovery figure behind
+another session's RTO retransmission, and ``rx_latency_held``, whose
+stimulus does not reach the held-back event it is written for), and the
+known issues give the reasons. The list runs in a few minutes of
 simulation when ``make test`` runs the tests one after another, and the
 two 15,000-frame fuzz runs take most of that. ``make -C dv/tb fuzz-long``
 runs the 200,000-frame fuzz on every fuzz seed of the list.
