@@ -351,6 +351,7 @@ module mtoe_top #(
   wire                               rr_data_ready;
   wire [           `MTOE_DATA_W-1:0] rr_data;
   wire                               rr_done;
+  wire                               rr_drop;
 
   // Template reads
   wire                               tr_en;
@@ -377,7 +378,6 @@ module mtoe_top #(
   wire                               fs_cut;
   wire                               fs_cuttable;
   wire                               fs_rr_release;
-  wire                               fs_abort;
   wire                               fs_end_valid;
   wire [              SESSION_W-1:0] fs_end_session;
   wire [            `MTOE_STX_W-1:0] fs_end_kind;
@@ -960,6 +960,7 @@ module mtoe_top #(
       .rr_data_ready    (rr_data_ready),
       .rr_data          (rr_data),
       .rr_done          (rr_done),
+      .rr_drop          (rr_drop),
       .buf_pages_used   (buf_pages_used),
       .buf_free_pages   (buf_free_pages),
       .buf_rsv_ready    (buf_rsv_ready)
@@ -1041,7 +1042,7 @@ module mtoe_top #(
       .fs_cut        (fs_cut),
       .fs_cuttable   (fs_cuttable),
       .fs_rr_release (fs_rr_release),
-      .fs_abort      (fs_abort),
+      .rr_drop       (rr_drop),
       .fs_end_valid  (fs_end_valid),
       .fs_end_session(fs_end_session),
       .fs_end_kind   (fs_end_kind),
@@ -1099,7 +1100,6 @@ module mtoe_top #(
       .fs_cut         (fs_cut),
       .fs_cuttable    (fs_cuttable),
       .fs_rr_release  (fs_rr_release),
-      .fs_abort       (fs_abort),
       .fs_end_valid   (fs_end_valid),
       .fs_end_session (fs_end_session),
       .fs_end_kind    (fs_end_kind),
