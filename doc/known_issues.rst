@@ -50,6 +50,41 @@ Targets not yet met or not measured
   predictions stay in flops, because two writes and a read with a bypass
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
+* Paths between units are timed after routing only in the units laid out
+  with the boundary budgets of ``syn/constraint.sdc``, which the README's
+  layout table marks. ``mtoe_timers``, ``mtoe_rx_deliver``,
+  ``mtoe_rx_tcp``, ``mtoe_tx_spec``, ``mtoe_tx_frame`` and ``mtoe_rtx_buf``
+  have not been laid out with them, so a path through one of them is timed
+  against one cycle only before placement, by ``make synth``.
+  ``mtoe_timers`` was taken through global routing with the budgets (+212
+  ps of WC setup slack, every hold path repaired) and stopped in detailed
+  routing for lack of time. The budgets also assume that the clock reaches
+  the clock pin of every unit at the same time, and the clock tree between
+  units is not built here.
+
+  The tightest chains cross three units. In the ``make synth`` netlist at
+  WC, the path from ``s_start_type`` through ``ord_req``, the launch select
+  of ``mtoe_tx_frame`` and ``frame_busy`` into the build grant of
+  ``mtoe_conn_mgr`` has 698 ps of slack, the path from the arbiter's
+  pending flops through ``fs_kind`` and ``frame_busy`` has 722 ps, and the
+  start cycle into the template RAM's address has 836 ps. Timed alone
+  before placement, the units on these chains keep between 117 ps
+  (``mtoe_tx_arb``) and 340 ps (``mtoe_tx_tmpl``) of setup slack, and a
+  unit whose part of the path starts at one of its own flops also loses its
+  clock insertion delay there after layout (143 ps in ``mtoe_conn_mgr``).
+  ``mtoe_tx_tmpl`` met its share of the start cycle by 4.8 ps, on ``tr_en``
+  into the template RAM's address. ``mtoe_tx_arb`` met its share by 16 ps
+  on the RTL before a fast retransmission was read while another session's
+  RTO frame runs. On the current RTL its path from
+  ``run1_valid_reg`` to ``fs_kind`` misses by 131 ps after global routing,
+  and that run was stopped in detailed routing for lack of time. ``mtoe_conn_mgr`` kept 254 ps on its paths from ``frame_busy``
+  after routing, so giving about 150 ps of that to ``mtoe_tx_arb`` (later
+  arrivals for ``fs_kind``, ``fs_cut``, ``fs_session``, ``fs_valid`` and
+  ``frame_busy``) may close it. Otherwise ``frame_busy`` is the output to
+  register. It includes the launch of the same cycle so that no build
+  starts on a session that is being launched, so the build grant of
+  ``mtoe_conn_mgr`` would then need another way to see that launch.
+
 * Of the units over about 10,000 cells, ``mtoe_tx_arb``,
   ``mtoe_rx_lookup``, ``mtoe_rx_deliver`` and ``mtoe_timers`` pass at full
   size, and ``mtoe_rx_tcp`` is routed at full size but misses setup by

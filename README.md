@@ -174,7 +174,7 @@ layout table below says otherwise.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports, also with a second session in recovery, and 11 to 15 when it must first cut another session's RTO retransmission (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_two_sessions`, `fast_cuts_rto` |
 | Clock, before placement | 333 MHz on ASAP7 | +717 ps setup slack at WC, +1,435 ps at BC (250,536 cells, 30,369 flops, 62 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 10 of them at full size (table below); `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met by 8 units at full size (table below); with the earlier flat SDC, met by 12 of the 14 units, 10 of them at full size; `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.4 % of lines, 98.8 % of branches, 99 of 99 cover points | `make coverage` |
@@ -234,6 +234,9 @@ buffers at inputs that another unit's flop drives.
 | `mtoe_stats` | full | 3,679 | 1 | +592 / +964 ps | +7.5 / +5.2 ps | 0 | 0 | budget |
 | `mtoe_exc` | full | 5,150 | 1 | +580 / +739 ps | +17.7 / +0.1 ps | 0 | 0 | budget |
 | `mtoe_tx_arb` | full | 11,033 | 1 | +16.1 / +142 ps | +24.5 / +9.3 ps | 0 | 0 | budget |
+| `mtoe_rx_lookup` | full | 24,806 | 0 | +260 / +581 ps | +67.3 / +30.6 ps | 0 | 0 | budget |
+| `mtoe_tx_tmpl` | full | 3,564 | 10 | +4.8 / +315 ps | +72.0 / +3.3 ps | 0 | 0 | budget |
+| `mtoe_regs` | full | 5,700 | 0 | +148 / +220 ps | +21.8 / +6.2 ps | 0 | 0 | budget |
 | `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 | flat |
 | `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 | flat |
 | `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 | flat |
@@ -249,7 +252,12 @@ buffers at inputs that another unit's flop drives.
 | `mtoe_rx_tcp` | full | 39,186 | 4 | -26.5 / +1,254 ps | +65 / +30 ps | 0 | 0 | flat |
 | `mtoe_rx_tcp` | small | 22,312 | 4 | +275 / +1,439 ps | +64 / -17 ps | 0 | 0 | flat |
 
-Cells are counted after synthesis, before the flow's buffering. The
+Cells are counted after synthesis, before the flow's buffering. Every
+budget row ran on the current RTL of its unit, except that of
+`mtoe_tx_arb`, which ran before a fast retransmission was read while
+another session's RTO frame runs. On the current RTL that unit misses its
+share of the frame start after global routing (`doc/known_issues.rst`).
+Of the flat rows, the
 full-size rows of `mtoe_rx_lookup` and `mtoe_rx_deliver`, and the rows of
 `mtoe_rx_parse`, `mtoe_stats`, `mtoe_exc` and `mtoe_conn_mgr`, ran on RTL
 of their units that has not changed since. The `mtoe_regs` row ran before
