@@ -178,7 +178,7 @@ layout table below says otherwise.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports, also with a second session in recovery, and 11 to 15 when it must first cut another session's RTO retransmission (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_two_sessions`, `fast_cuts_rto` |
 | Clock, before placement | 333 MHz on ASAP7 | +631 ps setup slack at WC, +1,384 ps at BC (252,456 cells, 30,484 flops, 62 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | met by 12 of the 14 units, 10 of them at full size (table below); `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met by 7 units on the current RTL at full size, and by `mtoe_tx_arb` on its RTL before the second retransmission slot, which on the current RTL misses its share of the frame-start chain by 131 ps after global routing (table below); with the earlier flat SDC, met by 12 of the 14 units, 10 of them at full size; `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.4 % of lines, 98.8 % of branches, 99 of 99 cover points | `make coverage` |
@@ -219,34 +219,55 @@ readiness and beat staging), the session engine, the buffer (its 32 data
 macros) and the frame engine; the reasons are in `doc/known_issues.rst`.
 
 Layout by unit (`make pnr UNIT=name SIZE=size`), at 333 MHz with the WC
-and BC corners:
+and BC corners. Rows marked budget ran with the boundary budgets of
+`syn/constraint.sdc`, under which every net between two units is timed
+against one cycle, its driving and receiving units together. A path that
+crosses units is timed with placement and wires, at WC and BC, in every
+unit it passes that has a budget row, with a BUFx2 driving each internal
+input and 2 fF on each internal output. The budgets and how they were set are described in
+`doc/architecture.rst` (Synthesis and layout). Rows marked flat ran with
+the earlier SDC, which gave every unit port 600 ps of input and output
+delay and a zero minimum. Such a run does not time a path across a unit
+boundary against one cycle (it allows 4,800 ps for it), and it adds hold
+buffers at inputs that another unit's flop drives.
 
-| Unit | Size | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|
-| `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 |
-| `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 |
-| `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 |
-| `mtoe_conn_mgr` | full | 3,544 | 0 | +987 / +1,440 ps | +22 / +4 ps | 0 | 0 |
-| `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 |
-| `mtoe_tx_arb` | full | 10,891 | 1 | +412 / +1,185 ps | +58 / +14 ps | 0 | 0 |
-| `mtoe_tx_tmpl` | full | 7,175 | 2 | +1,182 / +1,531 ps | +98 / +17 ps | 0 | 0 |
-| `mtoe_rx_lookup` | full | 24,806 | 0 | +958 / +1,769 ps | +106 / +36 ps | 0 | 0 |
-| `mtoe_timers` | full | 19,606 | 8 | +420 / +1,500 ps | +53 / +14 ps | 0 | 0 |
-| `mtoe_rx_deliver` | full | 22,174 | 0 | +1,121 / +1,498 ps | +90 / +23 ps | 0 | 0 |
-| `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 |
-| `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 |
-| `mtoe_rx_tcp` | full | 39,186 | 4 | -26.5 / +1,254 ps | +65 / +30 ps | 0 | 0 |
-| `mtoe_rx_tcp` | small | 22,312 | 4 | +275 / +1,439 ps | +64 / -17 ps | 0 | 0 |
+| Unit | Size | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted | SDC |
+|---|---|---|---|---|---|---|---|---|
+| `mtoe_conn_mgr` | full | 3,544 | 0 | +47 / +265 ps | +6.1 / +11.6 ps | 0 | 0 | budget |
+| `mtoe_rx_parse` | full | 9,134 | 0 | +471 / +723 ps | +32.9 / +15.5 ps | 0 | 0 | budget |
+| `mtoe_stats` | full | 3,679 | 1 | +592 / +964 ps | +7.5 / +5.2 ps | 0 | 0 | budget |
+| `mtoe_exc` | full | 5,150 | 1 | +580 / +739 ps | +17.7 / +0.1 ps | 0 | 0 | budget |
+| `mtoe_tx_arb` | full | 11,033 | 1 | +16.1 / +142 ps | +24.5 / +9.3 ps | 0 | 0 | budget |
+| `mtoe_rx_lookup` | full | 24,806 | 0 | +260 / +581 ps | +67.3 / +30.6 ps | 0 | 0 | budget |
+| `mtoe_tx_tmpl` | full | 3,564 | 10 | +4.8 / +315 ps | +72.0 / +3.3 ps | 0 | 0 | budget |
+| `mtoe_regs` | full | 5,700 | 0 | +148 / +220 ps | +21.8 / +6.2 ps | 0 | 0 | budget |
+| `mtoe_rx_parse` | full | 9,134 | 0 | +901 / +1,369 ps | +58 / +13 ps | 0 | 0 | flat |
+| `mtoe_stats` | full | 3,679 | 1 | +1,323 / +1,816 ps | +37 / +6 ps | 0 | 0 | flat |
+| `mtoe_exc` | full | 5,150 | 1 | +1,488 / +1,962 ps | +54 / +2 ps | 0 | 0 | flat |
+| `mtoe_conn_mgr` | full | 3,544 | 0 | +987 / +1,440 ps | +22 / +4 ps | 0 | 0 | flat |
+| `mtoe_regs` | full | 6,361 | 0 | +1,333 / +1,581 ps | +47 / +14 ps | 0 | 0 | flat |
+| `mtoe_tx_arb` | full | 10,891 | 1 | +412 / +1,185 ps | +58 / +14 ps | 0 | 0 | flat |
+| `mtoe_tx_tmpl` | full | 7,175 | 2 | +1,182 / +1,531 ps | +98 / +17 ps | 0 | 0 | flat |
+| `mtoe_rx_lookup` | full | 24,806 | 0 | +958 / +1,769 ps | +106 / +36 ps | 0 | 0 | flat |
+| `mtoe_timers` | full | 19,606 | 8 | +420 / +1,500 ps | +53 / +14 ps | 0 | 0 | flat |
+| `mtoe_rx_deliver` | full | 22,174 | 0 | +1,121 / +1,498 ps | +90 / +23 ps | 0 | 0 | flat |
+| `mtoe_tx_frame` | small | 14,836 | 1 | +507 / +1,202 ps | +81 / +14 ps | 0 | 0 | flat |
+| `mtoe_tx_spec` | small | 29,025 | 1 | +89 / +1,023 ps | 0 / 0 ps | 0 | 0 | flat |
+| `mtoe_rx_tcp` | full | 39,186 | 4 | -26.5 / +1,254 ps | +65 / +30 ps | 0 | 0 | flat |
+| `mtoe_rx_tcp` | small | 22,312 | 4 | +275 / +1,439 ps | +64 / -17 ps | 0 | 0 | flat |
 
-Cells are counted after synthesis, before the flow's buffering. The
+Cells are counted after synthesis, before the flow's buffering. Every
+budget row ran on the current RTL of its unit, except that of
+`mtoe_tx_arb`, which ran before a fast retransmission was read while
+another session's RTO frame runs. On the current RTL that unit misses its
+share of the frame start after global routing (`doc/known_issues.rst`).
+Of the flat rows, the
 full-size rows of `mtoe_rx_lookup` and `mtoe_rx_deliver`, and the rows of
 `mtoe_rx_parse`, `mtoe_stats`, `mtoe_exc` and `mtoe_conn_mgr`, ran on RTL
 of their units that has not changed since. The `mtoe_regs` row ran before
 parameter writes with a byte strobe low were refused, and the
 `mtoe_tx_tmpl` row before its header parameters moved from the template
-RAM into eight register files. That unit has not been laid out again, and
-synthesized alone at full size it now has 3,564 cells and 10 macros with
-+1,542 ps of setup slack at WC before placement.
+RAM into eight register files.
 The `mtoe_timers` row ran on the current RTL, and the `mtoe_tx_arb` row
 on the RTL before a held PREFETCH was kept and a waiting fast
 retransmission could have an RTO retransmission cut. The
