@@ -85,7 +85,10 @@ set net_arrival 900
 # taken from the make synth netlist at WC. The worst path through the net is
 # found and its slack is shared equally between the units it passes, and
 # ord_req and fs_valid were then moved by 20 ps so that the mtoe_tx_arb
-# path between them keeps a share too. prm_valid reaches three of its
+# path between them keeps a share too. fs_cut, fs_kind, fs_session and
+# frame_busy were then moved by 150 ps, because the arbiter's second
+# retransmission slot lengthened its part of the frame start while
+# mtoe_conn_mgr had slack left on frame_busy. prm_valid reaches three of its
 # receivers as prm_valid && prm_ready, so it gets the arrival of prm_ready
 # plus 50 ps for the gate in mtoe_top.
 #
@@ -128,14 +131,14 @@ set net_budgets {
   tev_ready         1730  rx_tcp     timers
   stat_rd_data      1820  stats      regs
   arb_hold           650  tx_arb     tx_spec
-  fs_cut            1440  tx_arb     tx_frame
+  fs_cut            1590  tx_arb     tx_frame
   fs_cuttable       2060  tx_arb     tx_frame
   fs_flags          2070  tx_arb     tx_frame
-  fs_kind           1470  tx_arb     tx_frame
+  fs_kind           1620  tx_arb     tx_frame
   fs_len            2020  tx_arb     tx_frame
   fs_rr_release     1980  tx_arb     tx_frame
   fs_seq            2090  tx_arb     tx_frame
-  fs_session        1560  tx_arb     tx_frame
+  fs_session        1710  tx_arb     tx_frame
   fs_slot           1700  tx_arb     tx_frame
   fs_sum            2060  tx_arb     tx_frame
   fs_valid          1730  tx_arb     tx_frame
@@ -143,7 +146,7 @@ set net_budgets {
   txs_kind          1820  tx_arb     {stats timers}
   txs_session       2030  tx_arb     timers
   txs_valid         1780  tx_arb     {stats timers}
-  frame_busy        2200  tx_frame   conn_mgr
+  frame_busy        2350  tx_frame   conn_mgr
   frame_snd_nxt     1070  tx_frame   {rx_tcp timers tx_spec}
   fs_end_cut         910  tx_frame   tx_arb
   fs_end_session    1240  tx_frame   tx_arb
