@@ -181,7 +181,7 @@ layout table below says otherwise.
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met by 7 units on the current RTL at full size, and by `mtoe_tx_arb` on its RTL before the second retransmission slot, which on the current RTL misses its share of the frame-start chain by 131 ps after global routing (table below); with the earlier flat SDC, met by 12 of the 14 units, 10 of them at full size; `mtoe_rx_tcp` at full size is routed with WC setup 26.5 ps short, `mtoe_rtx_buf` is not routed (its full-size run failed in clock-tree synthesis), and `mtoe_tx_spec` and `mtoe_tx_frame` at full size reached global routing only (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
-| Coverage | 90 % of lines and of branches, every cover point | 99.4 % of lines, 98.8 % of branches, 99 of 99 cover points | `make coverage` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.5 % of lines, 98.8 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 10 proofs pass, 6 unbounded (delivery status and FIFO room among them, by k-induction) and 4 bounded (buffer ownership depth 32, buffer chains depth 26, delivery order depth 18, delivery status depth 26) | `make formal` |
 | Deeper bounded proofs | none set | delivery order to depth 26, the bytes of a second good segment of one session (45 minutes); delivery status to depth 35, past a third good segment (18 minutes); buffer ownership with the chain assertions to depth 32 (12 minutes, on the buffer RTL before its split into two modules, which is shown equal to it) | `make formal-long` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
@@ -233,7 +233,7 @@ buffers at inputs that another unit's flop drives.
 
 | Unit | Size | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted | SDC |
 |---|---|---|---|---|---|---|---|---|
-| `mtoe_conn_mgr` | full | 3,544 | 0 | +47 / +265 ps | +6.1 / +11.6 ps | 0 | 0 | budget |
+| `mtoe_conn_mgr` | full | 3,544 | 0 | +47 / +265 ps | +7.6 / +5.7 ps | 0 | 0 | budget |
 | `mtoe_rx_parse` | full | 9,134 | 0 | +471 / +723 ps | +32.9 / +15.5 ps | 0 | 0 | budget |
 | `mtoe_stats` | full | 3,679 | 1 | +592 / +964 ps | +7.5 / +5.2 ps | 0 | 0 | budget |
 | `mtoe_exc` | full | 5,150 | 1 | +580 / +739 ps | +17.7 / +0.1 ps | 0 | 0 | budget |
