@@ -75,15 +75,20 @@ Targets not yet met or not measured
   ``mtoe_tx_tmpl`` met its share of the start cycle by 4.8 ps, on ``tr_en``
   into the template RAM's address. ``mtoe_tx_arb`` met its share by 16 ps
   on the RTL before a fast retransmission was read while another session's
-  RTO frame runs. On the current RTL its path from
-  ``run1_valid_reg`` to ``fs_kind`` misses by 131 ps after global routing,
-  and that run was stopped in detailed routing for lack of time. ``mtoe_conn_mgr`` kept 254 ps on its paths from ``frame_busy``
-  after routing, so giving about 150 ps of that to ``mtoe_tx_arb`` (later
-  arrivals for ``fs_kind``, ``fs_cut``, ``fs_session``, ``fs_valid`` and
-  ``frame_busy``) may close it. Otherwise ``frame_busy`` is the output to
-  register. It includes the launch of the same cycle so that no build
-  starts on a session that is being launched, so the build grant of
-  ``mtoe_conn_mgr`` would then need another way to see that launch.
+  RTO frame runs. On the current RTL its path from ``run1_valid_reg`` to
+  ``fs_kind`` missed by 131 ps after global routing. ``mtoe_conn_mgr`` had
+  kept 254 ps on its paths from ``frame_busy`` after routing, so the SDC
+  now gives ``fs_cut``, ``fs_kind``, ``fs_session`` and ``frame_busy``
+  arrivals 150 ps later. ``mtoe_conn_mgr`` laid out again with that split
+  keeps +46.7 ps of WC setup slack, and ``mtoe_tx_frame`` alone before
+  placement +189 ps (``fs_kind`` to ``tr_en``). A second run of
+  ``mtoe_tx_arb`` on the current RTL met setup after global routing by
+  0.25 ps at WC, and was stopped unfinished in detailed routing (1,133
+  violations after the first pass). If the routed run misses,
+  ``frame_busy`` is the output to register. It includes the launch of the
+  same cycle so that no build starts on a session that is being launched,
+  so the build grant of ``mtoe_conn_mgr`` would then need another way to
+  see that launch.
 
 * Of the units over about 10,000 cells, ``mtoe_tx_arb``,
   ``mtoe_rx_lookup``, ``mtoe_rx_deliver`` and ``mtoe_timers`` pass at full
