@@ -130,12 +130,10 @@ module mtoe_tx_arb #(
   reg [SESSIONS-1:0] probe_reg;
   reg [SESSIONS-1:0] keep_reg;
   reg [SESSIONS*DUP_W-1:0] dup_reg;
-  reg [SESSIONS-1:0] ctl_cut_once_reg;
 
   // Retransmission requests
   reg [SESSIONS-1:0] fast_pend_reg;
   reg [SESSIONS-1:0] rto_pend_reg;
-  reg [SESSIONS-1:0] rtx_cut_once_reg;
   reg pref_valid_reg;
   reg [SESSION_W-1:0] pref_session_reg;
 
@@ -164,19 +162,6 @@ module mtoe_tx_arb #(
           (synack_reg[g] && syn_rcvd && synack_ready[g]) || (!closed[g] && tmpl_ready[g] && others);
     end
   endgenerate
-
-  reg [SESSIONS-1:0] closed_prev_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      closed_prev_reg <= {SESSIONS{1'b1}};
-    end else begin
-      closed_prev_reg <= closed;
-    end
-  end
-
-  wire [SESSIONS-1:0] closing = closed & ~closed_prev_reg;
-  wire [SESSIONS-1:0] opening = ~closed & closed_prev_reg;
 
   // Round-robin pick, registered
   reg [SESSION_W-1:0] rr_ptr_reg;
@@ -451,8 +436,7 @@ module mtoe_tx_arb #(
   assign fs_len = rtx_offer ? d_len_reg : {`MTOE_LEN_W{1'b0}};
   assign fs_sum = rtx_offer ? d_sum_reg : {`MTOE_CSUM_W{1'b0}};
   assign fs_cut = rtx_offer;
-  assign fs_cuttable = !starved && !(start_held && rtx_offer && want_fast) &&
-      (rtx_offer ? !rtx_cut_once_reg[rs] : !ctl_cut_once_reg[cs]);
+  assign fs_cuttable = !starved && !(start_held && rtx_offer && want_fast);
   // A held segment let go while a frame stays open is the buffer's newer
   // pin, otherwise its only one
   wire end_rtx;
@@ -544,49 +528,27 @@ module mtoe_tx_arb #(
       {SESSIONS{1'b0}}) | (inf_ack_reg ? restore_bit : {SESSIONS{1'b0}})) &
       ~((ctl_grant && c_flags[`MTOE_FLAG_ACK]) ? cand_bit : {SESSIONS{1'b0}});
 
-  // A frame withdrawn before its first beat was presented has not used its
-  // one cut
-  wire end_counts_cut = fs_end_cut && fs_end_sent;
-
-  // Cut-once bits. A close drops every request but the RST, so the bit is
-  // cleared on the way into CLOSED and only an RST frame sets it again until
-  // the session reopens. Otherwise a stale bit would keep the first frame of
-  // the next connection from being cut.
-  reg [SESSIONS-1:0] ctl_cut_once_next;
-
-  always @* begin
-    ctl_cut_once_next = ctl_cut_once_reg;
-    if (end_ctl) begin
-      ctl_cut_once_next[fs_end_session] = end_counts_cut && !end_reopened &&
-          (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
-    end
-    ctl_cut_once_next = ctl_cut_once_next & ~closing;
-    ctl_cut_once_next = ctl_cut_once_next & ~opening;
-  end
-
   always @(posedge clk) begin
     if (rst) begin
-      ack_reg          <= {SESSIONS{1'b0}};
-      chal_reg         <= {SESSIONS{1'b0}};
-      rst_reg          <= {SESSIONS{1'b0}};
-      syn_reg          <= {SESSIONS{1'b0}};
-      synack_reg       <= {SESSIONS{1'b0}};
-      fin_reg          <= {SESSIONS{1'b0}};
-      probe_reg        <= {SESSIONS{1'b0}};
-      keep_reg         <= {SESSIONS{1'b0}};
-      ctl_cut_once_reg <= {SESSIONS{1'b0}};
+      ack_reg    <= {SESSIONS{1'b0}};
+      chal_reg   <= {SESSIONS{1'b0}};
+      rst_reg    <= {SESSIONS{1'b0}};
+      syn_reg    <= {SESSIONS{1'b0}};
+      synack_reg <= {SESSIONS{1'b0}};
+      fin_reg    <= {SESSIONS{1'b0}};
+      probe_reg  <= {SESSIONS{1'b0}};
+      keep_reg   <= {SESSIONS{1'b0}};
     end else begin
-      ack_reg          <= ack_next & ~closed;
-      chal_reg         <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE) & ~closed;
+      ack_reg    <= ack_next & ~closed;
+      chal_reg   <= flag_next(chal_reg, `MTOE_CTL_CHALLENGE) & ~closed;
       // A RST requested in the grant cycle of another is owed again
-      rst_reg          <= flag_next(rst_reg, `MTOE_CTL_RST) | rst_set;
+      rst_reg    <= flag_next(rst_reg, `MTOE_CTL_RST) | rst_set;
       // A handshake request left over from an earlier state is dropped
-      syn_reg          <= flag_next(syn_reg, `MTOE_CTL_SYN) & in_syn_sent;
-      synack_reg       <= flag_next(synack_reg, `MTOE_CTL_SYNACK) & in_syn_rcvd;
-      fin_reg          <= flag_next(fin_reg, `MTOE_CTL_FIN) & ~closed;
-      probe_reg        <= flag_next(probe_reg, `MTOE_CTL_PROBE) & ~closed;
-      keep_reg         <= flag_next(keep_reg, `MTOE_CTL_KEEPALIVE) & ~closed;
-      ctl_cut_once_reg <= ctl_cut_once_next;
+      syn_reg    <= flag_next(syn_reg, `MTOE_CTL_SYN) & in_syn_sent;
+      synack_reg <= flag_next(synack_reg, `MTOE_CTL_SYNACK) & in_syn_rcvd;
+      fin_reg    <= flag_next(fin_reg, `MTOE_CTL_FIN) & ~closed;
+      probe_reg  <= flag_next(probe_reg, `MTOE_CTL_PROBE) & ~closed;
+      keep_reg   <= flag_next(keep_reg, `MTOE_CTL_KEEPALIVE) & ~closed;
     end
   end
 
@@ -626,32 +588,15 @@ module mtoe_tx_arb #(
       ((rtx_grant || none_found) ? rd_onehot_reg : {SESSIONS{1'b0}}) | closed;
   wire [SESSIONS-1:0] rtx_restore_bit = rtx_restore ? (one << fs_end_session) : {SESSIONS{1'b0}};
 
-  // The cut-once bit goes with the request, so it is dropped when nothing is
-  // left to resend or the session closes
-  reg [SESSIONS-1:0] rtx_cut_once_next;
-
-  always @* begin
-    rtx_cut_once_next = rtx_cut_once_reg;
-    if (end_rtx) begin
-      rtx_cut_once_next[fs_end_session] = end_counts_cut;
-    end
-    if (none_found) begin
-      rtx_cut_once_next[rs] = 1'b0;
-    end
-    rtx_cut_once_next = rtx_cut_once_next & ~closed;
-  end
-
   always @(posedge clk) begin
     if (rst) begin
-      fast_pend_reg    <= {SESSIONS{1'b0}};
-      rto_pend_reg     <= {SESSIONS{1'b0}};
-      rtx_cut_once_reg <= {SESSIONS{1'b0}};
+      fast_pend_reg <= {SESSIONS{1'b0}};
+      rto_pend_reg  <= {SESSIONS{1'b0}};
     end else begin
       fast_pend_reg <= (fast_pend_reg | (fast_now ? rtx_set_bit : {SESSIONS{1'b0}}) |
           (run0_fast_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
       rto_pend_reg <= (rto_pend_reg | (rto_now ? rtx_set_bit : {SESSIONS{1'b0}}) |
           (run0_rto_reg ? rtx_restore_bit : {SESSIONS{1'b0}})) & ~rtx_clear_bit;
-      rtx_cut_once_reg <= rtx_cut_once_next;
     end
   end
 
@@ -752,9 +697,10 @@ module mtoe_tx_arb #(
   // Wait counter for the fairness hold
   wire waiting = (|fast_pend_reg) || (|rto_pend_reg) || cand_valid_reg || (|elig);
 
-  // A grant restarts the wait, but a frame withdrawn before its first beat
-  // must not. For every granted frame not yet ended we keep the wait as if
-  // that grant had not happened, and its withdrawal puts that count back.
+  // A grant restarts the wait only if its frame goes out whole, so that
+  // repeated cuts or withdrawals cannot hold a request back past the limit.
+  // For every granted frame not yet ended we keep the wait as if that grant
+  // had not happened, and a cut or withdrawal puts that count back.
   // Frames end in grant order, and at most two are open at once (a cut frame
   // and the one that cut it).
   localparam OPEN_W = 2;
@@ -762,16 +708,15 @@ module mtoe_tx_arb #(
   reg [WAIT_W-1:0] back_new_reg;
   reg [WAIT_W-1:0] back_old_reg;
   wire end_frame = fs_end_valid && (fs_end_kind != `MTOE_STX_ORDER);
-  wire withdrawn = fs_end_cut && !fs_end_sent;
   wire [WAIT_W-1:0] wait_up = starved ? wait_reg : wait_reg + 1'b1;
   wire [WAIT_W-1:0] back_new_up = (back_new_reg > STARVE_LIMIT) ? back_new_reg : back_new_reg + 1'b1;
   wire [WAIT_W-1:0] back_old_up = (back_old_reg > STARVE_LIMIT) ? back_old_reg : back_old_reg + 1'b1;
 
   // Counts after this cycle's frame end, before its grant
-  wire last_withdrawn = end_frame && withdrawn && (open_reg == 2'd1);
-  wire older_withdrawn = end_frame && withdrawn && (open_reg == 2'd2);
-  wire [WAIT_W-1:0] wait_kept = last_withdrawn ? back_new_up : (waiting ? wait_up : {WAIT_W{1'b0}});
-  wire [WAIT_W-1:0] back_kept = older_withdrawn ? back_old_up : back_new_up;
+  wire last_cut = end_frame && fs_end_cut && (open_reg == 2'd1);
+  wire older_cut = end_frame && fs_end_cut && (open_reg == 2'd2);
+  wire [WAIT_W-1:0] wait_kept = last_cut ? back_new_up : (waiting ? wait_up : {WAIT_W{1'b0}});
+  wire [WAIT_W-1:0] back_kept = older_cut ? back_old_up : back_new_up;
 
   always @(posedge clk) begin
     if (rst) begin
