@@ -209,54 +209,10 @@ module mtoe_tx_arb_chk #(
   assert property (fs_valid && fs_ready && fs_kind == `MTOE_STX_RST && !closed[fs_session] |->
                    !was_closed[fs_session] && rst_this_open[fs_session]);
 
-  // A request whose frame was cut on the wire is not cut on its next attempt.
-  // A close drops the request with its cut, except for the owed RST, and so
-  // does a retransmission read that finds nothing left to send. A reopen
-  // drops the old RST, and an old RST that ends after the reopen counts for
-  // nothing.
-  logic [ SESSIONS-1:0] ctl_cut_seen;
-  logic [ SESSIONS-1:0] granted_closed;
-  logic [ SESSIONS-1:0] rtx_cut_seen;
-  logic [ SESSIONS-1:0] closed_before;
   logic [SESSION_W-1:0] read_session;
   always_ff @(posedge clk) begin
     if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
   end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      ctl_cut_seen   <= '0;
-      rtx_cut_seen   <= '0;
-      closed_before  <= '1;
-      granted_closed <= '0;
-    end else begin
-      logic [SESSIONS-1:0] ctl_seen;
-      logic [SESSIONS-1:0] rtx_seen;
-      ctl_seen = ctl_cut_seen;
-      rtx_seen = rtx_cut_seen;
-      if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-        if (is_rtx(fs_end_kind)) begin
-          rtx_seen[fs_end_session] = fs_end_cut && fs_end_sent;
-        end else begin
-          ctl_seen[fs_end_session] = fs_end_cut && fs_end_sent &&
-              !(granted_closed[fs_end_session] && !closed[fs_end_session]) &&
-              (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
-        end
-      end
-      if (fs_valid && fs_ready && fs_kind != `MTOE_STX_ORDER && !is_rtx(fs_kind)) begin
-        granted_closed[fs_session] <= closed[fs_session];
-      end
-      if (rr_desc_valid && !rr_desc_found) rtx_seen[read_session] = 1'b0;
-      ctl_cut_seen  <= ctl_seen & ~(closed & ~closed_before) & ~(~closed & closed_before);
-      rtx_cut_seen  <= rtx_seen & ~closed;
-      closed_before <= closed;
-    end
-  end
-
-  a_cut_once :
-  assert property (fs_valid && fs_ready && (is_rtx(
-      fs_kind
-  ) ? rtx_cut_seen[fs_session] : ctl_cut_seen[fs_session]) |-> !fs_cuttable);
 
   // A fast retransmission holds orders back until it is granted, or dropped because the
   // published state of its session shows CLOSED

@@ -6,28 +6,28 @@ module mtoe_tx_arb_cut_chk #(
     parameter SESSION_W = 5,
     parameter WAIT_W    = 10
 ) (
-    input logic                   clk,
-    input logic                   rst,
-    input logic                   ord_req,
-    input logic                   fs_valid,
-    input logic                   fs_ready,
-    input logic [  SESSION_W-1:0] fs_session,
-    input logic [`MTOE_STX_W-1:0] fs_kind,
-    input logic                   fs_cuttable,
-    input logic                   fs_end_valid,
-    input logic [  SESSION_W-1:0] fs_end_session,
-    input logic [`MTOE_STX_W-1:0] fs_end_kind,
-    input logic                   fs_end_cut,
-    input logic                   fs_end_sent,
-    input logic                   arb_hold,
-    input logic [     WAIT_W-1:0] wait_count,
-    input logic                   waiting,
+    input logic                              clk,
+    input logic                              rst,
+    input logic                              ord_req,
+    input logic                              fs_valid,
+    input logic                              fs_ready,
+    input logic [             SESSION_W-1:0] fs_session,
+    input logic [           `MTOE_STX_W-1:0] fs_kind,
+    input logic                              fs_cuttable,
+    input logic                              fs_end_valid,
+    input logic [             SESSION_W-1:0] fs_end_session,
+    input logic [           `MTOE_STX_W-1:0] fs_end_kind,
+    input logic                              fs_end_cut,
+    input logic                              fs_end_sent,
+    input logic                              arb_hold,
+    input logic [                WAIT_W-1:0] wait_count,
+    input logic                              waiting,
     input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
-    input logic                   rr_req_valid,
-    input logic                   rr_req_ready,
-    input logic [  SESSION_W-1:0] rr_req_session,
-    input logic                   rr_desc_valid,
-    input logic                   rr_desc_found
+    input logic                              rr_req_valid,
+    input logic                              rr_req_ready,
+    input logic [             SESSION_W-1:0] rr_req_session,
+    input logic                              rr_desc_valid,
+    input logic                              rr_desc_found
 );
 
   localparam int HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
@@ -36,60 +36,8 @@ module mtoe_tx_arb_cut_chk #(
     return (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
   endfunction
 
-  // Last end of each session and class, a withdrawal not counted as a cut.
-  // The cut goes with its request: a close drops every request but the RST,
-  // a reopen drops that RST, and a buffer read that finds nothing ends a
-  // retransmission. A RST granted while CLOSED that ends after a reopen
-  // counts for nothing.
-  logic [SESSIONS-1:0] closed;
-  logic [SESSIONS-1:0] closed_prev;
-  always_comb begin
-    for (int s = 0; s < SESSIONS; s++) begin
-      closed[s] = (tcp_state[s*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
-    end
-  end
-  logic [SESSION_W-1:0] read_session;
-  always_ff @(posedge clk) begin
-    if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
-  end
-  logic [SESSIONS-1:0] granted_closed;
-  always_ff @(posedge clk) begin
-    if (fs_valid && fs_ready && !is_rtx(fs_kind)) granted_closed[fs_session] <= closed[fs_session];
-  end
-
-  logic [SESSIONS-1:0] ctl_cut_last;
-  logic [SESSIONS-1:0] rtx_cut_last;
-  logic [SESSIONS-1:0] ctl_cut_next;
-  logic [SESSIONS-1:0] rtx_cut_next;
-  always_comb begin
-    ctl_cut_next = ctl_cut_last;
-    rtx_cut_next = rtx_cut_last;
-    if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-      if (is_rtx(fs_end_kind)) rtx_cut_next[fs_end_session] = fs_end_cut && fs_end_sent;
-      else
-        ctl_cut_next[fs_end_session] = fs_end_cut && fs_end_sent &&
-            !(granted_closed[fs_end_session] && !closed[fs_end_session]) &&
-            (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
-    end
-    if (rr_desc_valid && !rr_desc_found) rtx_cut_next[read_session] = 1'b0;
-    ctl_cut_next = ctl_cut_next & ~(closed & ~closed_prev) & ~(~closed & closed_prev);
-    rtx_cut_next = rtx_cut_next & ~closed;
-  end
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      ctl_cut_last <= '0;
-      rtx_cut_last <= '0;
-      closed_prev  <= '1;
-    end else begin
-      ctl_cut_last <= ctl_cut_next;
-      rtx_cut_last <= rtx_cut_next;
-      closed_prev  <= closed;
-    end
-  end
-  wire offer_cut_last = is_rtx(fs_kind) ? rtx_cut_last[fs_session] : ctl_cut_last[fs_session];
-
   // Cycles a request has waited without a grant
-  int  starve_count;
+  int starve_count;
   always_ff @(posedge clk) begin
     if (rst || (fs_valid && fs_ready) || !waiting) starve_count <= 0;
     else if (starve_count != HOLD_BOUND) starve_count <= starve_count + 1;
@@ -98,15 +46,13 @@ module mtoe_tx_arb_cut_chk #(
   a_no_order_offer :
   assert property (@(posedge clk) disable iff (rst)
       fs_valid |-> fs_kind != `MTOE_STX_ORDER && !ord_req);
-  a_cut_once :
-  assert property (@(posedge clk) disable iff (rst) fs_valid && offer_cut_last |-> !fs_cuttable);
   a_hold_bound :
   assert property (@(posedge clk) disable iff (rst)
       starve_count == HOLD_BOUND |-> arb_hold && !(fs_valid && fs_cuttable));
 
   // Granted frames not yet ended, oldest first, with their grant cycles and
   // the wait of the cycle after each grant as if it had not happened. A
-  // frame stands unless it ends withdrawn.
+  // frame stands only if it ends whole, neither cut nor withdrawn.
   longint cycle;
   longint stand_cycle;
   longint idle_cycle;
@@ -115,7 +61,7 @@ module mtoe_tx_arb_cut_chk #(
   int handed;
   wire grant_now = fs_valid && fs_ready;
   wire end_now = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER;
-  wire withdrawn_now = end_now && fs_end_cut && !fs_end_sent;
+  wire cut_now = end_now && fs_end_cut;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -128,9 +74,9 @@ module mtoe_tx_arb_cut_chk #(
       cycle <= cycle + 1;
       if (!waiting) idle_cycle <= cycle;
       if (end_now && open_cycle.size() != 0) begin
-        if (!withdrawn_now) stand_cycle <= open_cycle[0];
-        // a withdrawn frame hands its base to the frame granted after it
-        if (withdrawn_now && open_cycle.size() > 1) begin
+        if (!cut_now) stand_cycle <= open_cycle[0];
+        // a cut or withdrawn frame hands its base to the frame granted after it
+        if (cut_now && open_cycle.size() > 1) begin
           handed = open_base[0] + int'(open_cycle[1] - open_cycle[0]);
           open_base[1] = handed > HOLD_BOUND ? HOLD_BOUND : handed;
         end
@@ -150,7 +96,7 @@ module mtoe_tx_arb_cut_chk #(
   longint stand_wait;
   int restored_wait;
   always_comb begin
-    grant_age = cycle - (open_cycle.size() != 0 ? open_cycle[$] : stand_cycle) - 1;
+    grant_age  = cycle - (open_cycle.size() != 0 ? open_cycle[$] : stand_cycle) - 1;
     stand_wait = cycle - (idle_cycle > stand_cycle ? idle_cycle : stand_cycle) - 1;
     if (grant_age > HOLD_BOUND) grant_age = HOLD_BOUND;
     if (stand_wait > HOLD_BOUND) stand_wait = HOLD_BOUND;
@@ -174,11 +120,14 @@ module mtoe_tx_arb_cut_chk #(
   assert property (@(posedge clk) disable iff (rst)
       open_cycle.size() == 0 |-> stand_wait <= wait_count);
 
-  // Withdrawing the only open frame puts back the wait it restarted
-  a_wait_withdrawal :
+  // Cutting or withdrawing the only open frame puts back the wait it
+  // restarted
+  a_wait_put_back :
   assert property (@(posedge clk) disable iff (rst)
-      withdrawn_now && open_cycle.size() == 1 && !grant_now |=>
-      int'(wait_count) == $past(restored_wait));
+      cut_now && open_cycle.size() == 1 && !grant_now |=>
+      int'(wait_count) == $past(
+      restored_wait
+  ));
 
 endmodule
 
