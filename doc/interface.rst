@@ -201,8 +201,10 @@ its ``tlast``. A frame the engine abandons ends on its next beat with
 ``tlast`` and ``tuser`` set: a poisoned order, or a control frame or
 retransmission that is cut by a higher class. The MAC turns ``tuser`` into
 a bad FCS, so the peer never sees the frame. A cut frame changes no state,
-and its request is sent again later. An order frame is never cut, and a
-frame that has been cut once is not cut on its next attempt.
+and its request is sent again later. An order frame is never cut. Any
+other frame can be cut on every attempt, except the frame that ends a
+starvation hold and a fast retransmission that ends a hold (see
+Readiness), which are sent whole.
 
 When an order starts in cycle t while a lower-class frame is in flight,
 the frame ends with a cut beat (``tlast`` and ``tuser`` set) placed right
@@ -217,10 +219,7 @@ beat 0 in t+2. Beat 0 therefore comes 3 to 5 cycles after the start at
 A control frame or retransmission
 granted in the cycle before an order start, whose first beat has not yet
 been presented, is withdrawn without a beat on the wire, unless it was
-granted under the start hold described below. A withdrawal does
-not count as the frame's one cut, so its next attempt can still be cut
-(for example an ACK granted in the idle cycle after an order's tlast and
-withdrawn by the next start).
+granted under the start hold described below.
 
 The transmit header is 54 bytes (Ethernet, IPv4 without options, TCP
 without options), 58 bytes with an 802.1Q tag, 66 bytes with the
@@ -481,11 +480,11 @@ and after an order's last beat while a fast retransmission is
 waiting or another transmit request has waited more than 256 cycles. The
 last rule keeps a continuous stream of orders from starving
 retransmissions and control segments. The wait is counted from the last
-grant of a control or retransmission frame that was not withdrawn. Orders
-are not counted, so a stream of short orders still raises the hold. When
+grant of a control or retransmission frame that was sent whole, so a
+frame that is cut or withdrawn does not restart it. Orders are not counted, so a stream of short orders still raises the hold. When
 several requests are waiting behind a continuous stream of orders they
-are served one frame per hold, in class order, and repeated withdrawals cannot hold a request back
-past the limit. This is the intended rule rather than a wait per request,
+are served one frame per hold, in class order, and repeated cuts or withdrawals cannot hold a request
+back past the limit. This is the intended rule rather than a wait per request,
 because every hold costs the strategy a frame slot, and one frame per hold
 keeps the order latency bounded while every request is still served. For
 example, with an ACK owed on each of 32 sessions behind a continuous
@@ -959,9 +958,8 @@ Where requests meet
        its session shows CLOSED is dropped, including one whose frame was
        cut and not yet resent. Only an owed RST is still sent. A request
        that arrives with CLOSED already published is dropped the same way.
-       A dropped request takes its cut with it, so the first frame of the
-       session's next connection can be cut. A retransmission read that finds nothing left to send also
-       drops the request and its cut.
+       A retransmission read that finds nothing left to send also drops
+       the request.
    * - Owed RST and OPEN or BUILD of its session
      - The RST belongs to the old connection and is sent first, with its
        addresses, ports and SEQ (RFC 9293 sections 3.10.5 and 3.10.7.3).
@@ -1502,8 +1500,7 @@ these cases:
   retransmission is read again once the reader is free.
 * The read was an RTO retransmission that has not been granted, and a
   FAST request of another session needs the reader. The RTO request stays
-  pending and is read again once the reader is free, and the release is
-  not a cut.
+  pending and is read again once the reader is free.
 
 One read is in progress at a time, and the arbiter holds one descriptor.
 A read starts only while at most one retransmission frame is open, and
