@@ -332,14 +332,18 @@ retransmission, RTO retransmission, then control segments round-robin
 across sessions. A waiting request of a higher class cuts a lower-class
 frame in flight. The cut frame ends on its next beat with tlast and tuser,
 changes no state, and its request stays pending. Nothing ever cuts an
-order, and a frame that was cut once is not cut on its next attempt.
+order, and a frame can be cut again on its next attempt, so an order or a
+fast retransmission never waits for a whole lower-class frame unless that
+frame ends a starvation hold.
 
 Orders alone could still starve the other classes, so after an order's
 tlast the order start stays not ready while a fast retransmission is
 waiting, or while any other request has waited more than
 ``MTOE_STARVE_LIMIT`` (256) cycles since the last control or
-retransmission grant. That request then gets one frame that
-is not cut. Control requests are per-session flags, so many ACK requests
+retransmission frame that went out whole. That request then gets one
+frame that is not cut. The wait counter restarts at every grant, and the
+end of a cut or withdrawn frame puts back the count it would have had, so
+repeated cuts cannot keep a request waiting past the limit. Control requests are per-session flags, so many ACK requests
 merge into one frame carrying the RCV.NXT current at send time. Duplicate
 ACKs are the exception: each session counts up to three owed, because the
 peer must see three to retransmit. ABORT sends no RST from SYN-SENT

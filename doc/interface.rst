@@ -476,26 +476,28 @@ reached its ``tlast``, while the buffer's page reservation is being
 refilled (except for a start whose ``order_ready`` bit is low, which is
 taken and answered REFUSED at once, so in those cycles ``s_start_ready``
 depends on ``s_start_session`` and ``s_start_type`` in the same cycle),
-and after an order's last beat while a fast retransmission is
-waiting or another transmit request has waited more than 256 cycles. The
-last rule keeps a continuous stream of orders from starving
-retransmissions and control segments. The wait is counted from the last
-grant of a control or retransmission frame that was sent whole, so a
-frame that is cut or withdrawn does not restart it. Orders are not counted, so a stream of short orders still raises the hold. When
-several requests are waiting behind a continuous stream of orders they
-are served one frame per hold, in class order, and repeated cuts or withdrawals cannot hold a request
-back past the limit. This is the intended rule rather than a wait per request,
-because every hold costs the strategy a frame slot, and one frame per hold
-keeps the order latency bounded while every request is still served. For
-example, with an ACK owed on each of 32 sessions behind a continuous
-stream of 1,024-byte orders, each hold waits 257 cycles from the last
-grant, then for the order in flight to end (about 288 cycles at 10 Gb/s),
-and then a few cycles for the grant. The last ACK leaves about
+and after an order's last beat while a fast retransmission is waiting or
+another transmit request has waited more than 256 cycles. The last rule
+keeps a continuous stream of orders from starving retransmissions and
+control segments. The wait is counted from the last grant of a control or
+retransmission frame that was sent whole, so a frame that is cut or
+withdrawn does not restart it. Orders are not counted, so a stream of
+short orders still raises the hold. When several requests are waiting
+behind a continuous stream of orders they are served one frame per hold,
+in class order, and repeated cuts or withdrawals cannot hold a request
+back past the limit. This is the intended rule rather than a wait per
+request, because every hold costs the strategy a frame slot, and one frame
+per hold keeps the order latency bounded while every request is still
+served. For example, with an ACK owed on each of 32 sessions behind a
+continuous stream of 1,024-byte orders, each hold waits 257 cycles from
+the last grant, then for the order in flight to end (about 288 cycles at
+10 Gb/s), and then a few cycles for the grant. The last ACK leaves about
 32 x 560 cycles, some 54 us, after its request. The frame that ends a
-starvation hold, and a fast retransmission that ends a hold, is neither cut nor withdrawn. For example,
-an ACK that has waited 300 cycles is granted in the cycle after the
-order's tlast is accepted, ``s_start_ready`` rises one cycle later, and an
-order started then waits behind the whole ACK frame.
+starvation hold, and a fast retransmission that ends a hold, is neither
+cut nor withdrawn. For example, an ACK that has waited 300 cycles is
+granted in the cycle after the order's tlast is accepted,
+``s_start_ready`` rises one cycle later, and an order started then waits
+behind the whole ACK frame.
 
 Strategy receive stream
 -----------------------

@@ -347,15 +347,12 @@ Weaknesses
 ----------
 
 * The review of the parameter register files, the kept PREFETCH and
-  the cut of an RTO retransmission for a fast one (``doc/design_review.rst``) left eight findings open, none
-  yet checked against the RTL or covered by a test. Two are target misses
-  behind a frame that cannot be cut (DR-68, DR-69): a fast retransmission
-  behind an RTO retransmission that was cut once waits for its tlast, up
-  to about 290 cycles at 10 Gb/s, and an order started behind such a frame
-  waits as long. One may break a bound (DR-73): a parameter write of a
-  session whose OPEN or SYN-ACK build is requested but waiting can be held
-  as long as the MAC stalls. The rest are rules the documents leave open
-  or count low (DR-71, DR-72, DR-74 to DR-76).
+  the cut of an RTO retransmission for a fast one
+  (``doc/design_review.rst``) left six findings open, none yet checked
+  against the RTL or covered by a test. One may break a bound (DR-73): a
+  parameter write of a session whose OPEN or SYN-ACK build is requested
+  but waiting can be held as long as the MAC stalls. The rest are rules
+  the documents leave open or count low (DR-71, DR-72, DR-74 to DR-76).
 * A segment that starts below RCV.NXT and runs past the right edge of the
   receive window is dropped as SEQ_WINDOW and answered with an ACK,
   because the acceptability test of RFC 9293 section 3.10.7.4 looks only

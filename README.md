@@ -126,11 +126,11 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
   keepalive, window probe, TIME-WAIT and the FIN-WAIT-2 timeout, and a
   millisecond TSval clock (`timers`, `timers_misc`, `tsval_clock`,
   `dr1_rto_stop`, `dr5_delack_cancel`).
-- Transmit arbiter with the class order, cuts, cut-once and the fairness
-  hold behind continuous orders, and a fast retransmission read while
-  another session's retransmission is on the wire (`tx_ctrl`, `tx_fair`,
-  `start_behind`, `starve_guard`, `fast_cuts_rto`, `fast_behind_held`,
-  `fast_dupack_mix`).
+- Transmit arbiter with the class order, cuts on every attempt but the one
+  that ends a hold, and the fairness hold behind continuous orders, and a
+  fast retransmission read while another session's retransmission is on
+  the wire (`tx_ctrl`, `tx_fair`, `start_behind`, `starve_guard`,
+  `fast_cuts_rto`, `fast_behind_held`, `fast_dupack_mix`).
 - Active open with MSS, window scale and timestamps, simultaneous open
   with a SYN-ACK carrying the options agreed with the peer's SYN, close
   through TIME-WAIT (restarted by a repeated FIN) and abort, and the
