@@ -490,7 +490,7 @@ request, because every hold costs the strategy a frame slot, and one frame
 per hold keeps the order latency bounded while every request is still
 served. For example, with an ACK owed on each of 32 sessions behind a
 continuous stream of 1,024-byte orders, each hold waits 257 cycles from
-the last grant, then for the order in flight to end (about 288 cycles at
+the grant of the last ACK, then for the order in flight to end (about 288 cycles at
 10 Gb/s), and then a few cycles for the grant. The last ACK leaves about
 32 x 560 cycles, some 54 us, after its request. The frame that ends a
 starvation hold, and a fast retransmission that ends a hold, is neither
