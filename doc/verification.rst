@@ -2406,6 +2406,13 @@ numbers the row after the highest id. It is a stuck enable of the session
 engine's SYN-RECEIVED write, and the ``rx_tcp`` testbench kills it (three
 errors).
 
+Letting a frame be cut on every attempt removed the line of M27 (the clear
+of the cut-once bits of a closing session), so that row left the table as
+well. M32 was drawn in its place with ``draw.py --kind datapath --count
+1``. It turns the clear of a session's RTO wait bit on RTO_RESTART and
+RTO_BACKOFF into a set of every other session's bit, and the ``timers``
+testbench kills it (87 errors, no expiry after a restart or a backoff).
+
 The split of the buffer and timer modules and the regrouping of the steps
 to CLOSED moved ten rows (M03, M04, M08 to M10, M18 and M23 to M26) to
 new lines, and six of them (M04, M08 and M23 to M26) into another file,
