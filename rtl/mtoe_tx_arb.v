@@ -694,20 +694,25 @@ module mtoe_tx_arb #(
     end
   end
 
-  // Wait counter for the fairness hold
-  wire waiting = (|fast_pend_reg) || (|rto_pend_reg) || cand_valid_reg || (|elig);
+  // Wait counter for the fairness hold. Fast retransmissions hold orders
+  // on their own, so like orders they neither wait nor restart the wait.
+  // Otherwise a run of them could cut one RTO retransmission again and again
+  // and keep it from ever reaching the limit.
+  wire waiting = (|rto_pend_reg) || cand_valid_reg || (|elig);
 
   // A grant restarts the wait only if its frame goes out whole, so that
   // repeated cuts or withdrawals cannot hold a request back past the limit.
-  // For every granted frame not yet ended we keep the wait as if that grant
+  // For every counted frame not yet ended we keep the wait as if that grant
   // had not happened, and a cut or withdrawal puts that count back.
-  // Frames end in grant order, and at most two are open at once (a cut frame
-  // and the one that cut it).
+  // Counted frames end in grant order, and at most two are open at once (a
+  // cut control frame and the RTO retransmission that cut it).
   localparam OPEN_W = 2;
   reg [OPEN_W-1:0] open_reg;
   reg [WAIT_W-1:0] back_new_reg;
   reg [WAIT_W-1:0] back_old_reg;
-  wire end_frame = fs_end_valid && (fs_end_kind != `MTOE_STX_ORDER);
+  wire count_grant = grant && !(rtx_offer && want_fast);
+  wire end_frame = fs_end_valid && (fs_end_kind != `MTOE_STX_ORDER) &&
+      (fs_end_kind != `MTOE_STX_RTX_FAST);
   wire [WAIT_W-1:0] wait_up = starved ? wait_reg : wait_reg + 1'b1;
   wire [WAIT_W-1:0] back_new_up = (back_new_reg > STARVE_LIMIT) ? back_new_reg : back_new_reg + 1'b1;
   wire [WAIT_W-1:0] back_old_up = (back_old_reg > STARVE_LIMIT) ? back_old_reg : back_old_reg + 1'b1;
@@ -725,8 +730,9 @@ module mtoe_tx_arb #(
       back_new_reg <= {WAIT_W{1'b0}};
       back_old_reg <= {WAIT_W{1'b0}};
     end else begin
-      open_reg <= open_reg + {{(OPEN_W - 1) {1'b0}}, grant} - {{(OPEN_W - 1) {1'b0}}, end_frame};
-      if (grant) begin
+      open_reg <= open_reg + {{(OPEN_W - 1) {1'b0}}, count_grant} -
+          {{(OPEN_W - 1) {1'b0}}, end_frame};
+      if (count_grant) begin
         wait_reg     <= {WAIT_W{1'b0}};
         back_new_reg <= wait_kept;
         back_old_reg <= back_kept;

@@ -59,8 +59,10 @@ module mtoe_tx_arb_cut_chk #(
   longint open_cycle[$];
   int open_base[$];
   int handed;
-  wire grant_now = fs_valid && fs_ready;
-  wire end_now = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER;
+  // Fast retransmissions, like orders, are not counted
+  wire grant_now = fs_valid && fs_ready && fs_kind != `MTOE_STX_RTX_FAST;
+  wire end_now = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER &&
+      fs_end_kind != `MTOE_STX_RTX_FAST;
   wire cut_now = end_now && fs_end_cut;
 
   always_ff @(posedge clk) begin
