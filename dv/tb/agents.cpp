@@ -62,6 +62,12 @@ void MacTx::reset_cut() {
 
 // MAC receive
 
+bool MacRx::slot_in(uint64_t cycle) const {
+  if (pacing == 0) return true;
+  uint64_t c = cycle + (uint64_t)phase;
+  return ((c + 1) * 15 / 32) != (c * 15 / 32);
+}
+
 void MacRx::drive(Vmtoe_top* top, uint64_t cycle) {
   driving_ = false;
   top->s_mac_rx_tvalid = 0;
@@ -77,7 +83,7 @@ void MacRx::drive(Vmtoe_top* top, uint64_t cycle) {
     offset_ = 0;
     beat_ = 0;
   }
-  if (!top->s_mac_rx_tready) return;
+  if (!top->s_mac_rx_tready || !slot_in(cycle)) return;
   if (bubble_permille) {
     rng = rng * 1103515245u + 12345u;
     if ((rng >> 16) % 1000 < (uint32_t)bubble_permille) return;
@@ -97,7 +103,6 @@ void MacRx::drive(Vmtoe_top* top, uint64_t cycle) {
   top->s_mac_rx_tlast = last;
   top->s_mac_rx_tuser = last && frame.bad;
   driving_ = true;
-  (void)cycle;
 }
 
 void MacRx::sample(Vmtoe_top* top, uint64_t cycle) {

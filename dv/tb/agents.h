@@ -84,6 +84,11 @@ class MacRx {
 
   // Idle cycles inserted between frames by default
   int default_gap = 2;
+  // Pacing: 0 = a beat in any cycle, 1 = fifteen slots in 32 cycles as on the transmit side. The
+  // gap still counts cycles, and a frame's beat 0 then waits for the next slot.
+  int pacing = 0;
+  int phase = 0;
+  bool slot_in(uint64_t cycle) const;
   // Probability (per mille) of an idle cycle inside a frame
   int bubble_permille = 0;
   std::function<void(const Entered&)> on_frame;

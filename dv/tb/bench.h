@@ -44,8 +44,10 @@ struct Readback {
   uint32_t state, snd_una, snd_nxt, rcv_nxt, snd_wnd, ts_recent, peer, pages;
 };
 
-// Timing figures a test measures, printed at the end
+// Timing figures a test measures, printed at the end. A figure that the specification gives no
+// bound for is recorded with kNoTarget and printed only.
 struct Measure {
+  static constexpr int64_t kNoTarget = INT64_MAX;
   std::string name;
   std::vector<int64_t> samples;
   int64_t target;

@@ -89,9 +89,13 @@ int main(int argc, char** argv) {
       continue;
     }
     int64_t best = *std::min_element(m.samples.begin(), m.samples.end());
-    printf("MEASURE %s: worst %lld, best %lld over %zu samples, target %lld: %s\n", m.name.c_str(),
-           (long long)m.worst(), (long long)best, m.samples.size(), (long long)m.target,
-           m.worst() <= m.target ? "met" : "MISSED");
+    if (m.target == Measure::kNoTarget)
+      printf("MEASURE %s: worst %lld, best %lld over %zu samples, no target\n", m.name.c_str(), (long long)m.worst(),
+             (long long)best, m.samples.size());
+    else
+      printf("MEASURE %s: worst %lld, best %lld over %zu samples, target %lld: %s\n", m.name.c_str(),
+             (long long)m.worst(), (long long)best, m.samples.size(), (long long)m.target,
+             m.worst() <= m.target ? "met" : "MISSED");
     if (m.samples.size() <= 16) {
       printf("  samples:");
       for (int64_t v : m.samples) printf(" %lld", (long long)v);
