@@ -44,7 +44,10 @@ power-up value, so their assertions are on from the first clock edge.
    * - MAC receive
      - Sends frames as beats with ``tkeep`` on the last beat and ``tuser``
        for a bad frame, with a set gap (zero for back-to-back) and never
-       while ``s_mac_rx_tready`` is low.
+       while ``s_mac_rx_tready`` is low. It can also pace the beats at
+       10 Gb/s, in the transmit model's fifteen slots of every 32 cycles
+       with a phase of its own. The gap still counts cycles, and beat 0
+       then waits for the next slot.
    * - Strategy
      - Drives start, payload (one beat a cycle from the start cycle), late
        fields, commit and abort at set offsets from the start cycle, and
@@ -449,6 +452,26 @@ the testbench still fails it on the simulator's error count.
        0, 1, 1, 0 with 2 to 12 idle cycles between frames. Session 0's fast
        retransmission must meet the 16-cycle figure, as it does with
        session 0 alone and the same gaps.
+   * - ``fast_interleaved``
+     - At the 10 Gb/s receive pace, duplicate ACKs come in the order 0, 0,
+       1, 1, 1 with 2 to 12 idle cycles between frames, and session 0's
+       third comes once session 1 has recovered. Session 0 read its
+       PREFETCH first, so session 1's fast retransmission needs a read of
+       its own. That figure is recorded without a bound as
+       ``fast_own_read_cycles``, and it also counts in
+       ``fast_retransmit_cycles``, which it misses (a known failure).
+       Session 0's PREFETCH is read again, so its fast retransmission must
+       meet the 16-cycle figure (``fast_prefetch_again_cycles``).
+   * - ``fast_arrival``
+     - The arrival rate of the duplicate ACKs, with frames without TCP
+       options. One session gets three duplicate ACKs with the MAC taking
+       every beat, back to back, 2 idle cycles apart, 5 to 12 apart, and
+       at the 10 Gb/s receive pace. Then session 0 gets its three while
+       session 1's RTO retransmission of 1,024 bytes is on the wire at
+       10 Gb/s MAC pacing, 2 idle cycles apart at a beat per cycle or at
+       the 10 Gb/s receive pace. The RTO frame must be cut and sent again
+       whole later. Every condition is its own measure and must meet the
+       16-cycle figure.
    * - ``reset_traffic``
      - Reset during delivery (one bad status beat), during a
        MAC receive frame, during an order frame and its payload packet, and
@@ -2231,6 +2254,23 @@ Measured targets
        last beat of the third duplicate ACK was accepted, on an idle link
        with no other frame in between.
      - 10
+   * - Fast retransmission, duplicate ACKs close together
+     - 16 cycles
+     - ``fast_arrival``
+     - As above, with the three duplicate ACKs 0 or 2 idle cycles apart at
+       a beat per cycle.
+     - 14 to 15 back to back, 12 to 13 with 2 idle cycles
+   * - Fast retransmission cutting an RTO retransmission
+     - 16 cycles
+     - ``fast_arrival``
+     - As above, while another session's RTO retransmission is on the wire
+       at 10 Gb/s MAC pacing. Duplicate ACKs 2 idle cycles apart.
+     - 13 to 16 at a beat per cycle, 11 to 14 at the 10 Gb/s receive pace
+   * - Fast retransmission that needs its own read
+     - none given
+     - ``fast_interleaved``
+     - As above, while another session holds the PREFETCH read.
+     - 22 to 23
    * - Fast retransmission behind orders
      - 104 cycles
      - ``starve_guard``

@@ -625,6 +625,214 @@ static void fast_dupack_mix(Bench& bench) {
   bench.mac_tx.pacing = 1;
 }
 
+// Three orders of session s with the second and third lost, so the peer's ACK of the first is in
+// and two segments are outstanding. Returns the first lost SEQ.
+static uint32_t lose_after_first(Bench& bench, LossPlan* plan, int s) {
+  uint32_t first = bench.model.sessions[s].snd_nxt;
+  plan->drop.insert(first + 64);
+  plan->drop.insert(first + 128);
+  for (int i = 0; i < 3; i++) {
+    run_order(bench, make_order(bench, s, 0, 3), 5);
+    bench.settle(100);
+  }
+  const SessionModel& m = bench.model.sessions[s];
+  if (m.snd_una != first + 64 || m.snd_nxt != first + 192)
+    bench.fail("session %d: SND.UNA %u and SND.NXT %u, expected the first of three orders acknowledged", s, m.snd_una,
+               m.snd_nxt);
+  return first + 64;
+}
+
+// Pure duplicate ACKs in the order given, each after `gap` idle cycles
+static void send_duplicate_acks(Bench& bench, const std::vector<int>& sessions, int gap) {
+  for (int s : sessions) bench.peer.send_frame(s, bench.peer.make_segment(s, kAck, {}), gap);
+  bench.run_until([&] { return bench.mac_rx.idle(); }, 1000, "duplicate ACKs to enter");
+}
+
+// Cycles from the last beat of the third duplicate ACK of session s to beat 0 of its fast
+// retransmission, which must be the one of SEQ lost
+static int64_t fast_wait(Bench& bench, int s, size_t mark, uint32_t lost, const char* what) {
+  if (!bench.fast_owed[s]) {
+    bench.fail("%s: model owes session %d no fast retransmission", what, s);
+    return INT64_MAX;
+  }
+  uint64_t third = bench.fast_owed_cycle[s];
+  const Bench::Retransmission r = next_retransmission(bench, s, mark, 3000, what);
+  if (!r.fast || r.seq != lost)
+    bench.fail("%s: retransmission SEQ %u %s, expected the fast one of %u", what, r.seq, r.fast ? "fast" : "RTO", lost);
+  return (int64_t)(r.cycle - third);
+}
+
+// Duplicate ACKs A, A, B, B, B at the 10 Gb/s receive pace with 2 to 12 idle cycles between
+// frames, and A's third once B has recovered. A read its PREFETCH first, so B's fast
+// retransmission needs a read of its own. A's PREFETCH is read again after B's grant, so A must
+// still meet the port figure.
+static void fast_interleaved(Bench& bench) {
+  const int a = 0, b = 1;
+  rto_settings(bench);
+
+  for (int round = 0; round < 15; round++) {
+    int gap = round < 11 ? 2 + round : 2 + (int)(bench.rng() % 11);
+    int phase = (round * 7) % 32;
+    char context[64];
+    snprintf(context, sizeof context, "round %d, gap %d, receive phase %d", round, gap, phase);
+    bench.context = context;
+    bench.mac_rx.pacing = 0;
+    std::shared_ptr<LossPlan> plan = start_sessions(bench, {a, b});
+    uint32_t a_lost = lose_after_first(bench, plan.get(), a);
+    uint32_t b_lost = lose_after_first(bench, plan.get(), b);
+
+    bench.mac_rx.pacing = 1;
+    bench.mac_rx.phase = phase;
+    size_t mark = bench.retransmissions.size();
+    send_duplicate_acks(bench, {a, a, b, b, b}, gap);
+    if (bench.fast_owed[a]) bench.fail("model owes A a fast retransmission after two duplicate ACKs");
+    int64_t b_wait = fast_wait(bench, b, mark, b_lost, "B's fast retransmission");
+    bench.settle(200);
+    bench.check_session(b, "after B's recovery");
+
+    bench.run((uint64_t)gap);
+    mark = bench.retransmissions.size();
+    send_duplicate_acks(bench, {a}, gap);
+    int64_t a_wait = fast_wait(bench, a, mark, a_lost, "A's fast retransmission");
+    printf("%s: B's fast retransmission %lld cycles after its third duplicate ACK, A's %lld after its own\n", context,
+           (long long)b_wait, (long long)a_wait);
+    bench.measure("fast_own_read_cycles", Measure::kNoTarget).add(b_wait);
+    bench.measure("fast_prefetch_again_cycles", bench.fast_target).add(a_wait);
+    bench.settle(200);
+    bench.check_session(a, "after the recoveries");
+    bench.check_session(b, "after the recoveries");
+    bench.finish();
+  }
+  bench.context.clear();
+  bench.mac_rx.pacing = 0;
+  bench.mac_rx.phase = 0;
+}
+
+// Three duplicate ACKs of one session without TCP options, with the MAC taking every beat: back to
+// back, 2 idle cycles apart, 5 to 12 apart, and at the 10 Gb/s receive pace
+static void arrival_one_session(Bench& bench) {
+  struct Condition {
+    int pacing;
+    int gap;
+    const char* measure;
+  };
+  std::vector<Condition> conditions;
+  for (int i = 0; i < 4; i++) conditions.push_back({0, 0, "fast_dupacks_back_to_back_cycles"});
+  for (int i = 0; i < 4; i++) conditions.push_back({0, 2, "fast_dupacks_gap2_cycles"});
+  for (int gap = 5; gap <= 12; gap++) conditions.push_back({0, gap, "fast_dupacks_gap5_to_12_cycles"});
+  for (int gap = 2; gap <= 12; gap++) conditions.push_back({1, gap, "fast_dupacks_paced_cycles"});
+
+  bench.mac_rx.pacing = 0;
+  std::shared_ptr<LossPlan> plan =
+      start_sessions(bench, {0}, [](int, SessionSetup& setup) { setup.engine.want_ts = false; });
+  for (size_t i = 0; i < conditions.size(); i++) {
+    const Condition& c = conditions[i];
+    char context[64];
+    snprintf(context, sizeof context, "one session, %s, gap %d", c.pacing ? "paced" : "a beat per cycle", c.gap);
+    bench.context = context;
+    bench.mac_tx.pacing = 1;
+    uint32_t lost = lose_after_first(bench, plan.get(), 0);
+
+    bench.mac_tx.pacing = 0;
+    bench.mac_rx.pacing = c.pacing;
+    bench.mac_rx.phase = (int)(i * 5 % 32);
+    bench.run(i & 1);
+    size_t mark = bench.retransmissions.size();
+    send_duplicate_acks(bench, {0, 0, 0}, c.gap);
+    int64_t wait = fast_wait(bench, 0, mark, lost, "fast retransmission");
+    printf("%s: fast retransmission %lld cycles after the third duplicate ACK\n", context, (long long)wait);
+    bench.measure(c.measure, bench.fast_target).add(wait);
+    bench.mac_rx.pacing = 0;
+    bench.settle(300);
+    bench.check_session(0, "after the recovery");
+  }
+  bench.context.clear();
+  bench.finish();
+}
+
+// A's three duplicate ACKs without TCP options, 2 idle cycles apart, at a beat per cycle or at
+// the 10 Gb/s receive pace, while B's RTO retransmission of 1,024 bytes is on the wire at 10 Gb/s
+// MAC pacing. A's fast retransmission cuts B's frame, and B's retransmission is later sent whole.
+static void arrival_cutting_rto(Bench& bench) {
+  const int a = 0, b = 1;
+  WireLog wire;
+  wire.attach(bench);
+  const uint64_t rto_cycles = (uint64_t)bench.rto_min * bench.tick_cycles;
+
+  for (int round = 0; round < 32; round++) {
+    int pacing = round % 2;
+    int trigger = 1 + (round / 2) % 8;
+    int phase = (round * 11 + round / 16) % 32;
+    char context[96];
+    snprintf(context, sizeof context, "cutting an RTO retransmission, %s, trigger %d, phase %d",
+             pacing ? "paced" : "a beat per cycle", trigger, phase);
+    bench.context = context;
+    bench.mac_tx.pacing = 1;
+    bench.mac_rx.pacing = 0;
+    std::shared_ptr<LossPlan> plan = start_sessions(bench, {a, b}, [](int s, SessionSetup& setup) {
+      setup.engine.want_ts = false;
+      if (s == 1) setup.engine.msg_len[3] = 1024;
+    });
+    bench.mac_tx.phase = phase;
+    Losses l = lose_segments(bench, plan.get(), a, b);
+
+    // B's RTO retransmission with its first beats taken
+    size_t frames_mark = wire.frames.size();
+    bench.run_until(
+        [&] {
+          if (!bench.mac_tx.in_frame()) return false;
+          const MacTx::TxFrame& f = bench.mac_tx.current();
+          return f.bytes.size() >= 6 && f.bytes[5] == b && (int)f.accept_cycles.size() >= trigger;
+        },
+        rto_cycles + 2000, "B's RTO retransmission on the wire");
+    bench.mac_rx.pacing = pacing;
+    bench.mac_rx.phase = (round * 3) % 32;
+    size_t mark = bench.retransmissions.size();
+    send_duplicate_acks(bench, {a, a, a}, 2);
+    if (!bench.fast_owed[a]) {
+      bench.fail("model owes session %d no fast retransmission after its third duplicate ACK", a);
+      continue;
+    }
+    uint64_t third = bench.fast_owed_cycle[a];
+    int64_t wait = fast_wait(bench, a, mark, l.a_lost, "A's fast retransmission");
+    const Bench::Retransmission again =
+        next_retransmission(bench, b, mark, rto_cycles * 2 + 3000, "B's retransmission sent whole");
+    bench.mac_rx.pacing = 0;
+    bench.settle(300);
+
+    int cut = wire.at(b, third);
+    if (cut < 0 || (size_t)cut < frames_mark) {
+      bench.fail("no frame of B on the wire when A's third duplicate ACK entered (@%llu)", (unsigned long long)third);
+      continue;
+    }
+    const WireLog::Entry& bf = wire.frames[(size_t)cut];
+    printf("%s: B had %d beats taken at A's third duplicate ACK, B's frame %s after %zu beats, A's fast "
+           "retransmission %lld cycles after the ACK\n",
+           context, wire.beats_by(cut, third), bf.cut ? "cut" : "whole", bf.accepts.size(), (long long)wait);
+    if (!bf.has_seq || bf.seq != l.b_lost) bench.fail("frame of B on the wire is not its RTO retransmission");
+    if (!bf.cut) bench.fail("B's RTO retransmission ran whole past A's fast retransmission request");
+    if (bf.accepts.back() >= third + (uint64_t)wait)
+      bench.fail("A's fast retransmission started before B's frame ended");
+    bench.measure(pacing ? "fast_cutting_rto_paced_cycles" : "fast_cutting_rto_gap2_cycles", bench.fast_target)
+        .add(wait);
+    if (again.seq != l.b_lost || again.fast || again.cycle <= third + (uint64_t)wait)
+      bench.fail("B's whole retransmission SEQ %u @%llu, expected SEQ %u after A's fast one", again.seq,
+                 (unsigned long long)again.cycle, l.b_lost);
+    bench.check_session(a, "after the recovery");
+    bench.check_session(b, "after the recovery");
+    bench.finish();
+  }
+  bench.context.clear();
+  bench.mac_tx.phase = 0;
+  bench.mac_rx.phase = 0;
+}
+
+static void fast_arrival(Bench& bench) {
+  rto_settings(bench);
+  arrival_one_session(bench);
+  arrival_cutting_rto(bench);
+}
+
 namespace {
 struct Register {
   Register() {
@@ -634,6 +842,8 @@ struct Register {
     register_test("fast_cuts_rto", fast_cuts_rto);
     register_test("fast_behind_held", fast_behind_held);
     register_test("fast_dupack_mix", fast_dupack_mix);
+    register_test("fast_interleaved", fast_interleaved);
+    register_test("fast_arrival", fast_arrival);
   }
 } registration;
 }  // namespace
