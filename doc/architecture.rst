@@ -339,16 +339,22 @@ frame ends a starvation hold.
 Orders alone could still starve the other classes, so after an order's
 tlast the order start stays not ready while a fast retransmission is
 waiting, or while any other request has waited more than
-``MTOE_STARVE_LIMIT`` (256) cycles since the last control or
-retransmission frame that went out whole. That request then gets one
-frame that is not cut. The wait counter restarts at every grant, and the
-end of a cut or withdrawn frame puts back the count it would have had, so
-repeated cuts cannot keep a request waiting past the limit. Control requests are per-session flags, so many ACK requests
-merge into one frame carrying the RCV.NXT current at send time. Duplicate
-ACKs are the exception: each session counts up to three owed, because the
-peer must see three to retransmit. ABORT sends no RST from SYN-SENT
-(RFC 9293 section 3.10.5) and sends <SEQ=SND.NXT><CTL=RST> from every
-synchronised state.
+``MTOE_STARVE_LIMIT`` (256) cycles since the last control frame or RTO
+retransmission that went out whole. That request then gets one frame that
+is not cut. The wait counter restarts at the grant of every control frame
+and RTO retransmission, and the end of a cut or withdrawn frame puts back
+the count it would have had, so repeated cuts cannot keep a request
+waiting past the limit. Fast retransmissions hold order starts on their
+own, so like orders they neither count as waiting nor restart the wait.
+Otherwise a run of them on other sessions could cut one RTO retransmission
+on every attempt and keep restarting its wait.
+
+Control requests are per-session flags, so many ACK requests merge into
+one frame carrying the RCV.NXT current at send time. Duplicate ACKs are
+the exception: each session counts up to three owed, because the peer must
+see three to retransmit. ABORT sends no RST from SYN-SENT (RFC 9293
+section 3.10.5) and sends <SEQ=SND.NXT><CTL=RST> from every synchronised
+state.
 
 A RST of a session whose control slot is not built yet is read from the
 SYN slot. That slot holds the SYN that OPEN built, or the SYN-ACK rebuild
@@ -1011,7 +1017,8 @@ Behind a live order the count starts at the order's tlast, and the order
 start is held while the fast retransmission waits. When two sessions are
 in recovery, the PREFETCH of the one that reached its second duplicate ACK
 first keeps the reader, and the other's waits until the reader is free.
-Another session's RTO retransmission on the wire is cut too. The buffer
+Another session's RTO retransmission on the wire is cut too, unless it
+ends a hold. The buffer
 answers a read while another segment streams and pins it behind that
 segment, so the fast retransmission's PREFETCH (or, without one, the FAST
 itself) is read while the RTO frame is on the wire. Its launch then cuts

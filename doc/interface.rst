@@ -202,9 +202,9 @@ its ``tlast``. A frame the engine abandons ends on its next beat with
 retransmission that is cut by a higher class. The MAC turns ``tuser`` into
 a bad FCS, so the peer never sees the frame. A cut frame changes no state,
 and its request is sent again later. An order frame is never cut. Any
-other frame can be cut on every attempt, except the frame that ends a
-starvation hold and a fast retransmission that ends a hold (see
-Readiness), which are sent whole.
+other frame can be cut on every attempt, by an order or by a frame of a
+higher class, except a frame that ends a hold (see Readiness), which is
+sent whole.
 
 When an order starts in cycle t while a lower-class frame is in flight,
 the frame ends with a cut beat (``tlast`` and ``tuser`` set) placed right
@@ -216,6 +216,10 @@ accepted. For example, with a MAC that takes a beat every cycle, beat 2 of
 a duplicate ACK accepted in t gives the cut beat in t+1 and the order's
 beat 0 in t+2. Beat 0 therefore comes 3 to 5 cycles after the start at
 10 Gb/s pacing, and 2 cycles after it with a MAC that takes every beat.
+For a message launched after its start (see Payload), t is the launch
+cycle. Behind a frame that ends a hold the order waits for that frame's
+``tlast``, up to 137 beats for a retransmission of 1,024 bytes (about 290
+cycles at 10 Gb/s).
 A control frame or retransmission
 granted in the cycle before an order start, whose first beat has not yet
 been presented, is withdrawn without a beat on the wire, unless it was
@@ -267,14 +271,17 @@ and holds it until its frame ends, so a fast retransmission requested
 while another session's RTO retransmission is on the wire cuts that frame
 before its own segment is read. Its beat 0 then follows the cut beat
 after the frame end is reported and the segment is read, and the RTO
-retransmission is sent again after it.
+retransmission is sent again after it. An RTO retransmission that ends a
+hold is not cut, and the fast retransmission follows its ``tlast``.
 A control frame that is cut or withdrawn keeps its
 session's turn, so the round robin moves past a session only when one of
 its control frames has been sent whole. Control segments carry the RCV.NXT and window current when
 they are sent, so several ACK requests of a session go out as one frame.
 Duplicate ACKs are counted per session because the peer needs to see three
 of them. Up to three are owed besides one already granted, so six
-out-of-order segments behind a stalled MAC give four DUPACK frames.
+out-of-order segments behind a stalled MAC give four DUPACK frames. A cut
+DUPACK is owed again within the same three, so with three already owed it
+is not sent again.
 
 Order channel
 -------------
@@ -479,25 +486,33 @@ depends on ``s_start_session`` and ``s_start_type`` in the same cycle),
 and after an order's last beat while a fast retransmission is waiting or
 another transmit request has waited more than 256 cycles. The last rule
 keeps a continuous stream of orders from starving retransmissions and
-control segments. The wait is counted from the last grant of a control or
-retransmission frame that was sent whole, so a frame that is cut or
-withdrawn does not restart it. Orders are not counted, so a stream of
-short orders still raises the hold. When several requests are waiting
-behind a continuous stream of orders they are served one frame per hold,
-in class order, and repeated cuts or withdrawals cannot hold a request
-back past the limit. This is the intended rule rather than a wait per
-request, because every hold costs the strategy a frame slot, and one frame
-per hold keeps the order latency bounded while every request is still
-served. For example, with an ACK owed on each of 32 sessions behind a
-continuous stream of 1,024-byte orders, each hold waits 257 cycles from
-the grant of the last ACK, then for the order in flight to end (about 288 cycles at
-10 Gb/s), and then a few cycles for the grant. The last ACK leaves about
-32 x 560 cycles, some 54 us, after its request. The frame that ends a
-starvation hold, and a fast retransmission that ends a hold, is neither
-cut nor withdrawn. For example, an ACK that has waited 300 cycles is
-granted in the cycle after the order's tlast is accepted,
+control segments. The wait is counted from the last grant of a control
+frame or RTO retransmission that was sent whole, so a frame that is cut or
+withdrawn does not restart it. Orders and fast retransmissions are not
+counted (a waiting fast retransmission holds order starts on its own), so
+a stream of short orders still raises the hold, and a run of fast
+retransmissions that cut one RTO retransmission again and again cannot
+keep it from the limit. When several requests are waiting behind a
+continuous stream of orders they are served one frame per hold, in class
+order, and repeated cuts or withdrawals cannot hold a request back past
+the limit. This is the intended rule rather than a wait per request,
+because every hold costs the strategy a frame slot, and one frame per hold
+keeps the order latency bounded while every request is still served.
+
+A frame ends a hold when it is granted while the wait is past 256 cycles,
+or when it is a fast retransmission granted while order starts are held
+after an order's last beat. Such a frame is neither cut nor withdrawn, by
+an order or by any other frame. For example, an ACK that has waited
+300 cycles is granted in the cycle after the order's tlast is accepted,
 ``s_start_ready`` rises one cycle later, and an order started then waits
-behind the whole ACK frame.
+behind the whole ACK frame. A fast retransmission on an idle link ends no
+hold, so an order started behind it cuts it.
+
+With an ACK owed on each of 32 sessions behind a continuous stream of
+88-byte orders (18 beats, about 38 cycles each at 10 Gb/s), each ACK is
+granted at the first order end after the wait passes 256 cycles, at most
+about 300 cycles after the grant of the ACK before it. The last ACK leaves
+about 32 x 300 cycles, some 29 us, after its request.
 
 Strategy receive stream
 -----------------------
@@ -1445,7 +1460,8 @@ Order path
 carrying ``ord_session``, ``ord_type`` and ``ord_len``. On an idle link the
 pulse comes in the start cycle t, the template is addressed in t and beat
 0 is on the MAC interface in t+2. If a control frame or retransmission is
-in flight, it is cut and the order's beat 0 follows the cut beat.
+in flight, it is cut and the order's beat 0 follows the cut beat, unless
+that frame ends a hold.
 
 In the cycle the MAC accepts beat 5 of the order frame, ``mtoe_tx_frame``
 pulses ``ord_csum_req``. In that same cycle ``mtoe_tx_spec`` drives exactly
@@ -1485,7 +1501,8 @@ pins it, and answers once with ``rr_desc_*``. It holds up to two pins. The
 older one streams its payload on ``rr_data`` (valid/ready) from beat 0,
 and a segment found while another one streams waits behind it and streams
 from beat 0 once that one is released. ``mtoe_tx_frame`` pulses
-``rr_done`` in the cycle after a retransmission frame ends, whole or cut,
+``rr_done`` in the cycle after a retransmission frame ends, whole, cut or
+withdrawn,
 and the buffer unpins the older segment and stops its data stream. The
 arbiter also lets a found segment go without a frame, so every pin is
 released. It does so with ``rr_done`` (through the frame engine's
@@ -1508,7 +1525,8 @@ One read is in progress at a time, and the arbiter holds one descriptor.
 A read starts only while at most one retransmission frame is open, and
 never for a session with an open frame or a pinned segment. So the fast
 retransmission of one session is read while another session's RTO
-retransmission is on the wire, and its launch cuts that frame. A PREFETCH
+retransmission is on the wire, and its launch cuts that frame unless the
+frame ends a hold. A PREFETCH
 of another session does not take the reader from a held one. It waits and
 is read once the reader is free, for example after the held session's
 fast retransmission has been granted. One PREFETCH waits at a time, the
