@@ -437,6 +437,10 @@ the testbench still fails it on the simulator's error count.
        1's RTO retransmission of 1,024 bytes has 8 to 12 beats on the wire.
        The RTO frame must be cut, the fast retransmission must leave within
        the 16-cycle figure, and the RTO retransmission must follow whole.
+       The peer's partial ACK asks for session 0's next hole during the
+       RTO retransmission's next attempt. If that attempt is cut, the
+       partial ACK must have entered while it was on the wire and the
+       next frame must be session 0's retransmission of the hole.
    * - ``fast_behind_held``
      - The MAC holds tready low while session 2's duplicate ACK presents
        beat 0, session 1's RTO expires and session 0's third duplicate ACK
@@ -692,9 +696,11 @@ the testbench still fails it on the simulator's error count.
        read back CLOSED with the model's free pages.
    * - ``cut_withdrawn``
      - An out-of-order segment owes a duplicate ACK, and an order starts 0
-       to 27 cycles after it. When the order met no beat of the duplicate
-       ACK and the duplicate ACK follows the order, it still has its cut,
-       so a second order started on its fifth beat must cut it.
+       to 27 cycles after it. When the duplicate ACK follows the order,
+       whether the order withdrew it or cut it, a second order started on
+       its fifth beat must cut it again, with its beat 0 3 to 5 cycles
+       after the start. The sweep must contain both withdrawn and cut
+       ACKs.
    * - ``close_paths``
      - Six sessions. Three reach CLOSE-WAIT on the peer's FIN and are then
        closed by CLOSE (FIN, LAST-ACK, CLOSED on the peer's ACK), by ABORT

@@ -219,7 +219,8 @@ static void return_cut(Bench& bench) {
   bench.finish();
 }
 
-// A control frame withdrawn before its first beat keeps its one cut
+// A duplicate ACK that an order start withdrew before its first beat, or cut, goes out after the
+// order and is cut again by the next order start, with that order's beat 0 as behind any frame
 static void cut_withdrawn(Bench& bench) {
   bring_up(bench, {0, 1});
   bench.expect_warning("Previous segment");
@@ -232,7 +233,7 @@ static void cut_withdrawn(Bench& bench) {
   bench.settle(50);
   uint16_t port1 = bench.model.sessions[1].cfg.local_port;
   auto is_dupack = [port1](const Bytes& b) { return b.size() >= 36 && src_port_of(b) == port1; };
-  int hidden = 0, kept = 0;
+  int hidden = 0, shown = 0;
 
   for (int delay = 0; delay < 28; delay++) {
     // An out-of-order segment owes a duplicate ACK at once
@@ -263,18 +264,19 @@ static void cut_withdrawn(Bench& bench) {
     const Bench::PendingOrder& second = run_order(bench, make_order(bench, 0, 0, 3), 100);
     bool second_cut = bench.mac_tx.aborted_frames != cuts;
     int64_t wire = (int64_t)(second.first_valid - second.run.start_cycle);
-    if (!visible_cut) {
-      hidden++;
-      if (!second_cut)
-        bench.fail("delay %d: the duplicate ACK had shown no beat, yet the next order waited %lld cycles for it",
-                   delay, (long long)wire);
-      else
-        kept++;
-    } else if (second_cut) {
-      bench.fail("delay %d: the duplicate ACK was cut twice", delay);
+    hidden += !visible_cut;
+    shown += visible_cut;
+    if (!second_cut) {
+      bench.fail("delay %d: the duplicate ACK, %s by the first order, was not cut by the next one, which waited %lld "
+                 "cycles for it", delay, visible_cut ? "cut" : "withdrawn", (long long)wire);
+      continue;
     }
+    bench.measure("cut_withdrawn_start_to_wire_cycles", 5).add(wire);
+    if (wire < 3) bench.fail("delay %d: the second order's beat 0 %lld cycles after its start, expected 3 to 5", delay,
+                             (long long)wire);
   }
-  printf("cut_withdrawn: %d starts met no beat of the duplicate ACK, %d of those kept its cut\n", hidden, kept);
+  printf("cut_withdrawn: the first order withdrew the duplicate ACK %d times and cut it %d times\n", hidden, shown);
+  if (!hidden || !shown) bench.fail("the sweep has %d withdrawn and %d cut duplicate ACKs, it needs both", hidden, shown);
   bench.check_session(0, "after the sweep");
   bench.check_session(1, "after the sweep");
   bench.finish();

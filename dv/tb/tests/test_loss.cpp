@@ -331,12 +331,25 @@ static void rto_settings(Bench& bench) {
 
 // A's third duplicate ACK while B's RTO retransmission of 1,024 bytes is on the wire with about
 // ten beats taken, at 10 Gb/s pacing. A's fast retransmission is the higher class, so it cuts
-// B's frame, which has not been cut before, and B's retransmission is sent again later, whole.
+// B's frame, and B's retransmission is sent again later, whole. The peer's partial ACK after A's
+// fast retransmission asks for A's next hole while B's next attempt is on the wire, so that
+// attempt can be cut as well, by A's frame alone.
 static void fast_cuts_rto(Bench& bench) {
   const int a = 0, b = 1;
   rto_settings(bench);
   WireLog wire;
   wire.attach(bench);
+
+  // Last beat of the peer's partial ACK of A
+  uint32_t partial_value = 0;
+  uint64_t partial_in = 0;
+  auto forward_rx = bench.mac_rx.on_frame;
+  bench.mac_rx.on_frame = [&, forward_rx](const MacRx::Entered& e) {
+    Frame f;
+    if (parse_frame(e.frame.bytes, f).empty() && f.payload.empty() && e.frame.bytes[11] == a && f.ack == partial_value)
+      partial_in = e.last_cycle;
+    forward_rx(e);
+  };
   const uint64_t rto_cycles = (uint64_t)bench.rto_min * bench.tick_cycles;
   std::map<int, int> beats_seen;
 
@@ -356,6 +369,8 @@ static void fast_cuts_rto(Bench& bench) {
     });
     bench.mac_tx.phase = phase;
     Losses l = lose_segments(bench, plan.get(), a, b);
+    partial_value = l.a_lost + 64;
+    partial_in = 0;
     bench.peer.send_ack(a);
     bench.settle(50);
     if (early) {
@@ -416,18 +431,34 @@ static void fast_cuts_rto(Bench& bench) {
       bench.fail("B's whole retransmission SEQ %u @%llu, expected SEQ %u after A's fast one @%llu", again.seq,
                  (unsigned long long)again.cycle, l.b_lost, (unsigned long long)fast.cycle);
 
-    // A frame cut once is not cut on its next attempt
-    for (size_t i = (size_t)cut + 1; i < wire.frames.size(); i++)
-      if (wire.frames[i].session == b) {
-        if (wire.frames[i].cut) bench.fail("B's retransmission cut again on its next attempt");
-        break;
-      }
+    // B's next attempt may be cut again, but only by A's fast retransmission of the next hole, asked
+    // for by the partial ACK while that attempt is on the wire. A's frame must be the next on the
+    // wire. Its timing after a partial ACK is printed and not held to the fast figure.
+    size_t next = (size_t)cut + 1;
+    while (next < wire.frames.size() && wire.frames[next].session != b) next++;
+    if (next < wire.frames.size() && wire.frames[next].cut) {
+      const WireLog::Entry& retry = wire.frames[next];
+      uint64_t cut_beat = retry.accepts.back();
+      const WireLog::Entry* cutter = next + 1 < wire.frames.size() ? &wire.frames[next + 1] : nullptr;
+      printf("%s: B's next attempt cut after %zu beats, %lld cycles after A's partial ACK, A's next hole %lld cycles "
+             "after it\n", context, retry.accepts.size(), (long long)(cut_beat - partial_in),
+             cutter ? (long long)(cutter->first - partial_in) : -1LL);
+      if (!partial_in || partial_in < retry.first || partial_in >= cut_beat)
+        bench.fail("B's next attempt (@%llu to @%llu) was cut, but A's partial ACK did not enter while it was on the "
+                   "wire (@%llu)", (unsigned long long)retry.first, (unsigned long long)cut_beat,
+                   (unsigned long long)partial_in);
+      if (!cutter || cutter->session != a || cutter->cut || !cutter->has_seq || cutter->seq != partial_value)
+        bench.fail("B's next attempt was cut, and the next frame is not A's whole retransmission of SEQ %u",
+                   partial_value);
+      if (again.cycle <= cut_beat) bench.fail("B's whole retransmission came before its cut attempt ended");
+    }
     bench.check_session(a, "after the recovery");
     bench.check_session(b, "after the recovery");
     bench.finish();
   }
   bench.context.clear();
   bench.mac_tx.phase = 0;
+  bench.mac_rx.on_frame = forward_rx;
   if (!beats_seen.count(10)) bench.fail("no round had B's frame at ten beats when A's third duplicate ACK entered");
 }
 
