@@ -701,6 +701,47 @@ the testbench still fails it on the simulator's error count.
        its fifth beat must cut it again, with its beat 0 3 to 5 cycles
        after the start. The sweep must contain both withdrawn and cut
        ACKs.
+   * - ``recut_fast_order``
+     - Sessions 0 to 2 without timestamps at 10 Gb/s pacing, session 1
+       with a lost 1,024-byte segment. Session 0's three duplicate ACKs
+       come when 6 to 40 beats of session 1's RTO retransmission are on
+       the wire, and the fast retransmission must cut it within the
+       16-cycle figure. When 4 to 60 beats of the next attempt are on the
+       wire, an order of session 2 starts in cycle t. That attempt must
+       end with a cut beat right behind its beat on the wire, and the
+       order's beat 0 must come in the cycle after the cut beat is taken,
+       in t+3 to t+5. Ten rounds over the pacing phases.
+   * - ``recut_order_fast``
+     - As ``recut_fast_order`` with the cutters swapped. An order of
+       session 2 cuts the first attempt, and session 0's third duplicate
+       ACK comes when 6 to 40 beats of the next one are on the wire. That
+       attempt must be cut and the fast retransmission must leave within
+       the 16-cycle figure, with the RTO retransmission sent whole after
+       it.
+   * - ``recut_order_order``
+     - As ``recut_fast_order``, but both attempts are cut by orders of
+       session 2, the second started when 4 to 60 beats of the next
+       attempt are on the wire. Both must follow the cut rule and start
+       to wire of 3 to 5 cycles.
+   * - ``recut_ctl_order``
+     - Session 2 owes a duplicate ACK (54 bytes), and an order of session
+       0 starts in the cycle the ACK's beat 0 is taken. When 1 to 3 beats
+       of the ACK's next attempt are taken, a second order starts in cycle
+       t. The ACK must be cut again right behind its beat on the wire, the
+       order's beat 0 must come in t+3 to t+5, and the ACK must then be
+       sent whole. Twelve rounds over the pacing phases.
+   * - ``recut_starve_bound``
+     - A stream of 16-byte orders on session 0, each started 0 to 8 cycles
+       after the earliest cycle ``s_start_ready`` allows, while session 1's
+       RTO retransmission and then session 2's duplicate ACK wait. Both
+       must be cut at least twice and every cut must have an order or a
+       higher class behind it. The retransmission must be sent whole
+       first, each request within one hold interval (297 cycles) of its
+       request or of the previous frame sent whole, and every whole frame
+       must be followed by an order. The interval is the limit of 256
+       cycles plus one, the longest gap, start to wire behind a cut, one
+       order frame, the grant and three cycles of tolerance. Two pacing
+       phases.
    * - ``close_paths``
      - Six sessions. Three reach CLOSE-WAIT on the peer's FIN and are then
        closed by CLOSE (FIN, LAST-ACK, CLOSED on the peer's ACK), by ABORT
