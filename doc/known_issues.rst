@@ -11,11 +11,19 @@ other.
 Failing tests
 -------------
 
-Every unit testbench passes. One row of ``dv/tests/tests.txt`` is
-expected to fail, because its stimulus does not reach the case it
-measures:
+Every unit testbench passes. Two rows of ``dv/tests/tests.txt`` are
+expected to fail:
 
-* ``rx_latency_held`` with seed 1 tries to measure the first-byte latency
+* ``fast_interleaved`` with seed 1 runs two sessions in recovery whose
+  duplicate ACKs interleave, so that the second session's fast
+  retransmission needs a read of its own. Its beat 0 comes 22 to 23 cycles
+  after the last beat of the third duplicate ACK, against the 16 that the
+  testbench allows, so the test fails with ``target
+  fast_retransmit_cycles missed``. The cause is the one held descriptor
+  (below).
+
+* ``rx_latency_held`` with seed 1 fails because its stimulus does not
+  reach the case it measures. It tries to measure the first-byte latency
   behind a held-back event. It launches an order on each of 31 sessions
   within one timer tick (2,048 cycles), with the peer not acknowledging
   them, and sends back-to-back segments of 1 to 6 bytes on session 0
@@ -201,26 +209,42 @@ Targets not yet met or not measured
 * The loss-recovery target (2 cycles from the third duplicate ACK) is
   measured inside the engine, from the session engine's FAST request to
   beat 0 (``dv/unit/tx_ctrl``). At the ports the same path takes 10 to 11
-  cycles from the last beat of the third duplicate ACK, because the parser
-  and the session engine come first (``loss_recovery``).
-* When the fast retransmission cuts another session's RTO
-  retransmission, its beat 0 follows the cut beat by one cycle, but the
-  cut beat itself waits for the MAC to take the beat already presented.
-  At 10 Gb/s pacing beat 0 comes 11 to 15 cycles after the last beat of
-  the third duplicate ACK (``fast_cuts_rto``, 12 samples), against 10 to
-  11 with no frame to cut and the 16 that the testbench allows. In
-  ``dv/unit/tx_ctrl`` it comes 2 to 6 cycles after the FAST request when
-  the PREFETCH was read during the RTO frame, depending on the MAC's
-  pacing, and 9 to 12 cycles without a PREFETCH, because the read then
-  starts at the FAST.
+  cycles from the last beat of the third duplicate ACK, for duplicate ACKs
+  arriving at up to the 10 Gb/s line rate, because the parser and the
+  session engine come first (``loss_recovery``, ``fast_arrival``). The
+  receive port takes a beat in every cycle, and faster arrival gives more.
+  With three duplicate ACKs without options at one beat per cycle and the
+  MAC always ready, beat 0 comes 14 to 15 cycles after the last beat of
+  the third with no idle cycle between them, 12 to 13 with 2 idle cycles,
+  and 10 to 11 with 5 or more (``fast_arrival``).
+* When the fast retransmission cuts another session's RTO retransmission,
+  its beat 0 follows the cut beat by one cycle, but the cut beat itself
+  waits for the MAC to take the beat already presented. At 10 Gb/s MAC
+  pacing beat 0 comes 11 to 15 cycles after the last beat of the third
+  duplicate ACK for duplicate ACKs arriving at up to the 10 Gb/s line rate
+  (``fast_cuts_rto``, ``fast_arrival``), and 13 to 16 with the duplicate
+  ACKs at one beat per cycle and 2 idle cycles between them
+  (``fast_arrival``, ``recut_order_fast``), against 10 to 11 with no frame
+  to cut and the 16 that the testbench allows. In ``dv/unit/tx_ctrl`` it
+  comes 2 to 6 cycles after the FAST request when the PREFETCH was read
+  during the RTO frame, depending on the MAC's pacing, and 9 to 12 cycles
+  without a PREFETCH, because the read then starts at the FAST.
+* An RTO retransmission or control frame that ends a hold is sent whole
+  (``doc/interface.rst``, Readiness), so a fast retransmission requested
+  while it is on the wire waits for its ``tlast``, up to 137 beats (about
+  290 cycles at 10 Gb/s) for a retransmission of 1,024 bytes. This is the
+  specified exception to the cut, and it can come at most once per hold.
+  No top-level test measures it.
 * One descriptor is held at a time, so of two sessions whose second
   duplicate ACKs interleave, the one that prefetched first keeps the
   reader. If the other reaches its third duplicate ACK first, its fast
-  retransmission waits for a read of its own (about 12 cycles, as the
-  displaced PREFETCH cost before it was kept), and the first session's
-  PREFETCH is read again once that one is granted. ``dv/unit/tx_ctrl``
-  runs this order and checks only the first session's figure, and no
-  top-level test has it.
+  retransmission waits for a read of its own. At the ports its beat 0
+  comes 22 to 23 cycles after the last beat of its third duplicate ACK, at
+  the 10 Gb/s receive pace with 2 to 12 idle cycles between frames, and
+  the first session's comes 10 to 11 cycles after its own once its
+  PREFETCH has been read again (``fast_interleaved``). That test is
+  expected to fail on the testbench's 16-cycle figure for the second
+  session (above).
 * The fuzz target of 200,000 frames is checked outside CI, by
   ``make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"``. Seeds 1, 2 and 3 each
   pass 200,000 frames on the current RTL. CI runs seeds 1 and 2 at 15,000

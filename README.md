@@ -171,12 +171,12 @@ layout table below says otherwise.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Start to wire, idle link | at most 2 cycles | 2 cycles | `e2e_basic`, `late_sweep`, `tx_fair` |
-| Start to wire behind a control frame or retransmission | none set | 4, 4 and 5 cycles at 10 Gb/s pacing, against the specification's 3 to 5 there and 2 with a MAC that takes every beat (`doc/known_issues.rst`) | `start_behind`, `tx_fair` |
+| Start to wire behind a control frame or retransmission | none set | 4 to 5 cycles at 10 Gb/s pacing, also behind a frame that was cut before, against the specification's 3 to 5 there and 2 with a MAC that takes every beat; behind a frame that ends a hold, that frame's tlast first (`doc/known_issues.rst`) | `start_behind`, `recut_fast_order`, `recut_order_order`, `recut_ctl_order`, `cut_withdrawn`, `tx_fair` |
 | Late fields | up to 10 cycles after start, correct checksum, no underrun at 10 Gb/s | correct for fields at t to t+10 in every pacing phase | `late_sweep` |
 | Receive rate | back-to-back minimum frames at 10 Gb/s, zero drops | 1,500 frames on one session, zero drops | `rx_b2b` |
 | Receive latency | at most 4 cycles | 3 cycles, and 4 behind a segment's status beat; not measured behind an event the session engine holds back, where the specification's beat timing gives up to 8 (`doc/known_issues.rst`) | `rx_latency`, `rx_rules_timing` |
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
-| Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0; 10 to 11 cycles from the ACK's last beat at the ports, also with a second session in recovery, and 11 to 15 when it must first cut another session's RTO retransmission (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_two_sessions`, `fast_cuts_rto` |
+| Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0. At the ports, for duplicate ACKs arriving at up to the 10 Gb/s line rate, 10 to 11 cycles from the last beat of the third, 22 to 23 for a second session in recovery that needs a read of its own, and 11 to 15 when it must first cut another session's RTO retransmission, also one that was cut before; faster arrival gives up to 15 and 16 (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_arrival`, `fast_two_sessions`, `fast_interleaved`, `fast_cuts_rto`, `recut_order_fast` |
 | Clock, before placement | 333 MHz on ASAP7 | +721 ps setup slack at WC, +1,449 ps at BC (254,122 cells, 30,580 flops, 62 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met at full size by 10 of the 14 units on the current RTL (table below); `mtoe_rx_tcp` misses WC setup by 294 ps after global routing, on outputs that come from its flops through its own deep clock tree, `mtoe_tx_frame` met setup after global routing with BC hold 30.9 ps short and did not finish detailed routing, `mtoe_tx_spec`, laid out at the reduced size that the requirements allow past 40,000 cells, is routed with WC setup 6.7 ps short on the start cycle, and `mtoe_rtx_buf` has not been placed with its new clock-tree settings (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
