@@ -33,6 +33,8 @@ write and of a SYN under link traffic.
 Rows DR-67 to DR-76 come from a review, worked from the documents alone,
 of the change that stores parameter writes in register files, keeps a
 held PREFETCH, adds ``fs_abort`` and gives overlay entries back per beat.
+Rows DR-77 to DR-85 come from the same kind of review of the change that
+lets a frame be cut on every attempt, which closed DR-68 and DR-69.
 Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
@@ -134,8 +136,8 @@ fail, and does.
      - high
      - Classes order, fast retransmission, RTO retransmission, control. A
        higher class cuts a lower-class frame with tlast and tuser, and the
-       cut request stays pending. Nothing cuts an order, and a frame cut
-       once is not cut again.
+       cut request stays pending. Nothing cuts an order, and only a frame
+       that ends a hold is sent whole.
      - ``e2e_basic`` (idle link), ``start_behind`` (behind each frame
        class), ``loss_recovery``, ``dv/unit/tx_ctrl``
    * - DR-9
@@ -815,10 +817,11 @@ fail, and does.
        bytes of payload), about 290 cycles at 10 Gb/s, and the known issues
        give only the cut case (11 to 13 cycles).
      - medium
-     - State that an RTO frame on its attempt after a cut, or granted under
-       a hold, is not cut and the fast retransmission follows its tlast,
-       and list that miss of the loss-recovery target with its bound.
-     - none yet
+     - The cut-once rule is gone. Every attempt can be cut, except a frame
+       that ends a hold (DR-78), so the fast retransmission cuts the RTO
+       frame as on its first attempt.
+     - ``recut_order_fast`` (13 to 16 cycles with the duplicate ACKs at
+       one beat per cycle), ``fast_cuts_rto``
    * - DR-69
      - ``fs_abort`` cuts session 1's RTO retransmission for session 0's
        fast retransmission. After that frame the RTO retransmission is
@@ -827,10 +830,11 @@ fail, and does.
        cycles after the start, while the interface gives 3 to 5 cycles
        behind any lower-class frame and ``s_start_ready`` stays high.
      - medium
-     - Hold ``s_start_ready`` low while a frame that cannot be cut is on
-       the wire, so every accepted start keeps the 3 to 5 cycle figure.
-       Otherwise state the wait in the interface and the known issues.
-     - none yet
+     - The cut-once rule is gone, so the order cuts the frame on every
+       attempt. Only a frame that ends a hold is sent whole, and the
+       interface gives that wait beside the 3 to 5 cycle figure.
+     - ``recut_fast_order``, ``recut_order_order``, ``recut_ctl_order``,
+       ``cut_withdrawn`` (4 to 5 cycles)
    * - DR-70
      - A late field for beat 20 is taken in the cycle payload beat 20 is
        accepted, for example in r-2 as the message's last beat. One
@@ -919,3 +923,88 @@ fail, and does.
        dropped unless the entry is empty or its session has a FAST or RTO
        request of its own.
      - none yet
+   * - DR-77
+     - Fast retransmissions of other sessions, one every 50 to 330
+       cycles, cut session B's 1,024-byte RTO retransmission on every
+       attempt. Each one is sent whole and restarted the shared wait, so
+       B never reached the limit and no frame of B ended a hold. The
+       removed rule had sent B whole on its second attempt.
+     - high
+     - Fast retransmissions, which hold order starts on their own, neither
+       count as waiting nor restart the wait. B's cut puts its count back,
+       so B passes the limit and its next grant ends a hold and is sent
+       whole.
+     - ``tx_arb_hold`` (``a_wait_stands``), ``dv/unit/tx_fair``
+   * - DR-78
+     - A fast retransmission is requested while a frame that ends a hold
+       is on the wire. Readiness said that frame is sent whole, while the
+       class order and Retransmission reads said the fast retransmission
+       cuts another session's RTO retransmission.
+     - medium
+     - A frame that ends a hold is cut by nothing. The interface says so
+       in all three places, and the known issues give the wait (up to 137
+       beats, once per hold).
+     - assertion ``a_uncuttable_whole``; no top-level test measures the
+       wait
+   * - DR-79
+     - Peers of 31 sessions leave fast retransmission requests that
+       overlap, each made while the one before waits. ``s_start_ready``
+       stays low after an order's tlast while any fast retransmission
+       waits, so no order starts for about 31 frames (27 us), against the
+       one frame per hold that Readiness gives.
+     - medium
+     - None yet. Ending the start hold at its first grant would bound it
+       to one frame, and it is listed in the known issues.
+     - none yet
+   * - DR-80
+     - The 3 to 5 cycle start figure ignored the frames that are sent
+       whole, "ends a hold" was not defined, and for a message launched
+       after its start the cycle t of the cut rule was open.
+     - low
+     - Readiness defines a frame that ends a hold (granted with the wait
+       past the limit, or a fast retransmission granted while starts are
+       held after an order's tlast), the MAC transmit rules give the wait
+       behind it, and t is the launch cycle.
+     - ``start_behind``, ``recut_ctl_order``
+   * - DR-81
+     - The Readiness example added the 257-cycle wait to the order in
+       flight, which overlap, and with 1,024-byte orders ACKs leave whole
+       in the launch delay of each order, so 32 x 560 cycles was wrong
+       either way.
+     - low
+     - The example uses 88-byte orders, which launch at once, and gives
+       about 300 cycles per hold.
+     - ``fair_hold_many``
+   * - DR-82
+     - The architecture still stated the removed rule and counted the wait
+       from any control or retransmission grant.
+     - low
+     - Rewritten to the rule of the interface.
+     - none (a document)
+   * - DR-83
+     - An RTO retransmission is cut by a fast retransmission, which an
+       order then cuts. The hand-over of DR-64 was stated for a withdrawn
+       older frame only, so the wait would come back about 100 cycles
+       short.
+     - low
+     - A cut puts the count back as a withdrawal does, and the fast
+       retransmission is not counted, so the RTO frame's cut puts back its
+       own count.
+     - ``tx_arb_hold`` (``a_wait_put_back``, ``a_wait_stands``)
+   * - DR-84
+     - A DUPACK is granted with three more owed and then cut. The
+       interface did not say whether the cut one is owed again beyond the
+       three.
+     - low
+     - The count stays at three, so the cut DUPACK is not sent again. The
+       peer needs only three, and the interface says so.
+     - none yet
+   * - DR-85
+     - Under the new rule a retransmission is withdrawn in every gap
+       between back-to-back orders. The interface did not say whether a
+       withdrawn retransmission keeps its pinned segment, and a kept pin
+       would block its next read.
+     - low
+     - ``rr_done`` also follows a withdrawn retransmission frame, as the
+       frame engine already did, and the interface says so.
+     - ``recut_starve_bound``
