@@ -377,6 +377,13 @@ Weaknesses
   parameter write of a session whose OPEN or SYN-ACK build is requested
   but waiting can be held as long as the MAC stalls. The rest are rules
   the documents leave open or count low (DR-71, DR-72, DR-74 to DR-76).
+* The review of the cut rule (``doc/design_review.rst``) left one finding
+  open (DR-79). Order starts stay held after an order's tlast while any
+  fast retransmission waits, so fast retransmission requests of many
+  sessions that overlap, each made while the one before waits, keep
+  ``s_start_ready`` low for as many frames (about 27 us for 31 sessions at
+  10 Gb/s), where Readiness gives one frame per hold. It was found by
+  reading the documents, and no test makes such requests.
 * A segment that starts below RCV.NXT and runs past the right edge of the
   receive window is dropped as SEQ_WINDOW and answered with an ACK,
   because the acceptability test of RFC 9293 section 3.10.7.4 looks only
