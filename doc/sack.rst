@@ -653,8 +653,8 @@ Pass frames are of the fast class, with kind RTX_SACK, and when two pass
 descriptors are held the one found first is offered first. No pass
 descriptor of a session is offered while its FAST flag is set, so a
 restored FAST goes out before its pass goes on. Pass frames cut RTO and
-control frames in flight, are cut by an order start, and share the
-per-session cut-once bit with FAST. At every retransmission grant the
+control frames in flight and, like FAST frames, are cut by an order start
+on every attempt and are not counted in the wait of the fairness hold. At every retransmission grant the
 arbiter sends ``rr_open_valid`` with the slot, and ``rr_pass_start`` with
 it for a FAST whose session's pass flag is set.
 
@@ -1364,8 +1364,8 @@ Transmit arbitration
 
 The class order becomes: an order, a fast retransmission (a FAST head, then
 any RTX_SACK frame), an RTO retransmission, then control segments. An
-RTX_SACK frame cuts an RTO retransmission or a control frame in flight, is
-cut by an order start, and is not cut on the attempt after a cut. A live
+RTX_SACK frame cuts an RTO retransmission or a control frame in flight and
+is cut by an order start on every attempt. A live
 order is never cut. After an order's tlast, ``s_start_ready`` stays low
 while a FAST request waits, as today, and, when a hole of a pass has been
 found and not yet sent at that tlast, until one pass frame is granted or
