@@ -1141,25 +1141,34 @@ the testbench still fails it on the simulator's error count.
        least half of the cycles around the writes and during the waits.
        Seeds 1 and 2 pass.
    * - ``fair_hold_many``
-     - A continuous stream of 439 orders on session 0 while each of the
-       32 sessions owes a duplicate ACK, session 1 a fast retransmission
-       and session 2 an RTO retransmission, at two MAC pacing phases.
-       Every start comes two cycles after the previous order's tlast, so
-       an ACK granted in the idle cycle between is withdrawn, and these
-       withdrawals must not restart the wait. Every lower-class frame must
-       follow an order directly, whole and uncut, with the next start two
-       cycles after that order's tlast. The one exception is a control
-       frame granted in that idle cycle and cut by a retransmission asked
-       for in the next one, which then serves the hold. The start may then
-       wait for the fast retransmission's grant, and the cut frame's next
-       attempt, which cannot be cut, is not held to the wait. The fast
-       retransmission must take the first hold after its request and the
-       RTO retransmission the first hold after its expiry, ahead of the
-       ACKs. Counting from the previous hold's grant (the cycle after its
-       order's tlast), no hold may come within 257 cycles and none may be
-       skipped at an order tlast 260 or more cycles on, with three cycles
-       of tolerance either way. Each session sends exactly one ACK, and
-       the last ACK's wait is measured against 34 hold intervals.
+     - A continuous stream of 439 orders of 8 to 88 bytes on session 0
+       while each of the 32 sessions owes a duplicate ACK, session 1 a
+       fast retransmission and session 2 an RTO retransmission, at two
+       MAC pacing phases. The wait restarts at the grant of a control
+       frame or RTO retransmission sent whole, taken as the cycle after
+       the order tlast it follows. Every whole lower-class frame must
+       come right behind an order, or behind a frame cut there, and the
+       next start must come two cycles after that order's tlast. Only a
+       fast retransmission asked for after the tlast, or a retransmission
+       that cut the frame granted there, may hold the start until its
+       grant. The fast retransmission must take the first hold after its
+       request and the RTO retransmission the first hold after its
+       expiry, ahead of the ACKs. Counting from the restart, no other
+       hold may come within 257 cycles and none may be skipped at an
+       order tlast 260 or more cycles on, with three cycles of tolerance
+       either way. The fast retransmission is held to neither. A cut
+       frame restarts nothing and must have an order, or a retransmission
+       of a higher class and another session, right behind it. It must
+       not be the fast retransmission or a frame granted 260 or more
+       cycles after the restart, because those end a hold. Each session
+       sends exactly one ACK, and the last one must leave within 10,365
+       cycles of its segment. That bound is the request latency (24
+       cycles), one hold interval of 312 cycles for each of the 32 ACKs
+       and the RTO retransmission, 43 cycles for the fast retransmission
+       and 2 from grant to beat 0. A hold interval is the limit plus one,
+       the tolerance, two cycles to the next start, five from a start to
+       beat 0 behind a cut, the longest order frame (154 bytes, 44
+       cycles) and the grant.
    * - ``rto_limit_partial_ack``
      - RETRY of 1 with two segments outstanding and the peer dropping
        data. An ACK of both segments, or of the first alone, enters at one

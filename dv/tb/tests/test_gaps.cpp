@@ -188,7 +188,7 @@ static void return_cut(Bench& bench) {
     printf("round %d: retransmission %s when the order started, %llu frames cut, start to wire %lld cycles\n",
            round, still_on_wire ? "on the wire" : "already ended", (unsigned long long)(bench.mac_tx.aborted_frames - cuts),
            (long long)wire);
-    // This retransmission is the segment's first, so it still has its cut
+    // Granted on an idle link, the retransmission ends no hold, so the order cuts it
     if (still_on_wire && (bench.mac_tx.aborted_frames == cuts || wire > 5))
       bench.fail("round %d: the order waited %lld cycles behind the retransmission of the aborted session", round,
                  (long long)wire);

@@ -13,22 +13,46 @@ static int64_t frame_cycles(size_t bytes) { return (int64_t)(((bytes + 7) / 8) *
 // One frame on the MAC interface, as the hold checks see it
 struct WireFrame {
   bool order = false;
-  bool aborted = false;
+  bool cut = false;
   int session = -1;
   bool retransmission = false;
   bool pure = false;
+  // Payload length in a cut frame's header, -1 when the cut came before the header was out
+  int cut_payload = -1;
   uint64_t first = 0;
   uint64_t last = 0;
 };
 
+// Requests a lower-class frame can serve, one bit each in class order
+enum RequestKind { kAckRequest = 1, kRtoRequest = 2, kFastRequest = 4 };
+
+static int highest_kind(int kinds) {
+  int highest = 0;
+  for (int k = kAckRequest; k <= kFastRequest; k <<= 1)
+    if (kinds & k) highest = k;
+  return highest;
+}
+
+static const char* kinds_name(int kinds) {
+  switch (kinds) {
+    case kAckRequest: return "ACK";
+    case kRtoRequest: return "RTO";
+    case kFastRequest: return "fast";
+    case 0: return "other";
+    default: return "ACK or retransmission";
+  }
+}
+
 // A continuous order stream on session 0 while every session owes a duplicate ACK, session 1 a
-// fast retransmission and session 2 an RTO retransmission. Each hold must let exactly one frame
-// out, the fast retransmission at the first order tlast after its request, the RTO
-// retransmission ahead of the ACKs, and every other hold at the first order tlast after the wait
-// since the previous hold's grant passed the limit. The grant of a hold frame is the cycle after
-// the order's tlast. An ACK granted in that idle cycle without a hold is withdrawn by the next
-// start, and such withdrawals must not restart the wait. The two rounds differ in the MAC pacing
-// phase, which moves every tlast against the limit.
+// fast retransmission and session 2 an RTO retransmission. The wait restarts at the grant of a
+// control frame or RTO retransmission sent whole, which is the cycle after the order tlast it
+// follows. Each hold must let exactly one whole frame out, the fast retransmission at the first
+// order tlast after its request, the RTO retransmission ahead of the ACKs, and every other hold at
+// the first order tlast after the wait passed the limit. The fast retransmission neither restarts
+// the wait nor waits for it. Any other lower-class frame can be granted in the idle cycle after a
+// tlast without a hold, and the next start or a later retransmission of a higher class then cuts
+// or withdraws it. Such a frame restarts nothing, and a frame that ends a hold is never cut. The
+// two rounds differ in the MAC pacing phase, which moves every tlast against the limit.
 static void fair_hold_many(Bench& bench) {
   bench.rto_min = bench.rto_max = bench.rto_init = 200;
   bench.expect_warning("Previous segment");
@@ -54,14 +78,21 @@ static void fair_hold_many(Bench& bench) {
     bench.mac_tx.on_frame = [&, forward](const MacTx::TxFrame& raw) {
       WireFrame w;
       w.order = bench.order_frame_ >= 0;
-      w.aborted = raw.aborted;
+      w.cut = raw.aborted;
       w.first = raw.first_valid_cycle;
       w.last = raw.accept_cycles.back();
       Frame f;
-      if (parse_frame(raw.bytes, f).empty()) {
+      const Bytes& b = raw.bytes;
+      size_t header = (raw.accept_cycles.size() - 1) * 8;
+      if (!raw.aborted && parse_frame(b, f).empty()) {
         w.session = bench.peer.find(f);
         w.retransmission = !w.order && !f.payload.empty();
         w.pure = pure_ack(f);
+      } else if (raw.aborted && !w.order && header >= 6) {
+        // Only the beats ahead of the cut beat are the frame's own. The peer MAC names the session.
+        if (b[0] == 0x02 && b[1] == 0x00 && b[2] == 0x5e && b[3] == 0x20 && b[4] == 0x00 && b[5] < kSessions)
+          w.session = b[5];
+        if (header >= 47) w.cut_payload = (b[16] << 8 | b[17]) - 20 - (b[46] >> 4) * 4;
       }
       wire.push_back(w);
       forward(raw);
@@ -123,158 +154,186 @@ static void fair_hold_many(Bench& bench) {
     size_t begin = 0, end = wire.size();
     while (begin < wire.size() && !wire[begin].order) begin++;
     while (end > begin && !wire[end - 1].order) end--;
-    struct Hold {
-      size_t index;
-      uint64_t tlast;
-      uint64_t next_start;
-      bool behind_cut;
-    };
-    std::vector<Hold> holds;
-    std::vector<uint64_t> order_ends;
     std::vector<uint64_t> starts;
     for (size_t i = first_order; i < bench.orders.size(); i++) starts.push_back(bench.orders[i].run.start_cycle);
-    // A control frame granted in the idle cycle after an order's tlast is cut by a retransmission asked for in
-    // the next cycle, because a higher class cuts a lower one. The retransmission then serves that hold.
-    std::vector<bool> behind_cut(wire.size(), false);
-    for (size_t i = begin; i < end; i++) {
-      const WireFrame& w = wire[i];
-      if (w.aborted && !w.order && i > begin && wire[i - 1].order && i + 1 < end && wire[i + 1].retransmission) {
-        behind_cut[i + 1] = true;
-        continue;
-      }
-      if (w.aborted) bench.fail("frame @%llu cut or poisoned during the stream", (unsigned long long)w.first);
-      if (w.order) {
-        order_ends.push_back(w.last);
-        continue;
-      }
-      if (!wire[i - 1].order && !behind_cut[i]) {
-        bench.fail("frame @%llu (session %d) follows another lower-class frame, not an order", (unsigned long long)w.first,
-                   w.session);
-        continue;
-      }
-      uint64_t tlast = wire[behind_cut[i] ? i - 2 : i - 1].last;
-      uint64_t next_start = 0;
+    auto start_after = [&](uint64_t tlast) {
       for (uint64_t c : starts)
-        if (c > tlast) {
-          next_start = c;
-          break;
-        }
-      holds.push_back({i, tlast, next_start, behind_cut[i]});
-    }
+        if (c > tlast) return c;
+      return (uint64_t)0;
+    };
 
     // Served requests, in wire order
     std::vector<int> served_acks(kSessions, 0);
     bool fast_served = false, rto_served = false;
     int64_t worst_ack_wait = 0;
-    uint64_t previous_grant = 0;
-    bool have_previous = false;
-    // The frame cut at a hold is not cut on its next attempt, so that attempt holds the next start whenever it
-    // comes and is not held to the wait
-    bool cut_retry = false;
-    int index = 0;
-    // Starts two cycles after a tlast leave an idle cycle in which an ACK can be granted and withdrawn
-    int idle_cycle = 0;
-    for (uint64_t t : order_ends)
-      for (uint64_t c : starts)
-        if (c > t) {
-          idle_cycle += c == t + 2;
-          break;
+    const int64_t limit = (int64_t)kStarveLimit + 1;
+    // Before the first restart the wait counts from the first request, which came long after any grant
+    uint64_t first_request = *std::min_element(entered.begin(), entered.end()) + request_latency;
+    uint64_t restart = first_request;
+    bool restarted = false;
+    std::vector<uint64_t> order_ends, hold_ends;
+    uint64_t tlast = 0;
+    int holds = 0, cuts = 0;
+
+    // What a lower-class frame behind the order tlast t can be. A whole frame shows it, and a cut frame
+    // is narrowed to the requests of its session that are still open.
+    auto kinds_of = [&](const WireFrame& w, uint64_t t) {
+      if (!w.cut) {
+        if (w.retransmission) return w.session == 1 ? (int)kFastRequest : w.session == 2 ? (int)kRtoRequest : 0;
+        return w.pure && w.session >= 0 ? (int)kAckRequest : 0;
+      }
+      int kinds = 0;
+      if (w.session >= 0 && !served_acks[w.session] && t >= entered[w.session]) kinds |= kAckRequest;
+      if (w.session == 2 && !rto_served && t >= rto_early) kinds |= kRtoRequest;
+      if (w.session == 1 && !fast_served && fast_request && t >= fast_request) kinds |= kFastRequest;
+      if (w.cut_payload == 0) kinds &= kAckRequest;
+      if (w.cut_payload > 0) kinds &= kRtoRequest | kFastRequest;
+      return kinds;
+    };
+
+    for (size_t i = begin; i < end; i++) {
+      const WireFrame& w = wire[i];
+      if (w.order) {
+        if (w.cut) bench.fail("order @%llu poisoned during the stream", (unsigned long long)w.first);
+        order_ends.push_back(w.last);
+        tlast = w.last;
+        continue;
+      }
+
+      // Every lower-class frame is granted in the idle cycle behind an order's tlast, or right behind a frame
+      // cut there
+      const WireFrame& before = wire[i - 1];
+      if (!before.order && !before.cut) {
+        bench.fail("frame @%llu (session %d) follows a whole lower-class frame, not an order",
+                   (unsigned long long)w.first, w.session);
+        continue;
+      }
+      int kinds = kinds_of(w, tlast);
+      int64_t waited = (int64_t)(tlast - restart);
+      bool fast_pending = !fast_served && fast_request && tlast >= fast_request + request_latency;
+      bool rto_pending = !rto_served && tlast >= rto_late;
+
+      // Cut frames
+      if (w.cut) {
+        cuts++;
+        printf("  cut @%llu: %s of session %d behind the order tlast @%llu, waited %lld\n", (unsigned long long)w.first,
+               kinds_name(kinds), w.session, (unsigned long long)tlast, (long long)waited);
+        if (!kinds) {
+          bench.fail("cut frame @%llu of session %d that no request explains", (unsigned long long)w.first, w.session);
+          continue;
         }
-    printf("pacing phase %d: %zu orders, %zu holds, %d starts two cycles after a tlast\n", phase, order_ends.size(),
-           holds.size(), idle_cycle);
-    for (const Hold& h : holds) {
-      const WireFrame& w = wire[h.index];
-      uint64_t grant = h.tlast + 1;
-      const char* kind = w.retransmission ? (w.session == 1 ? "fast" : "RTO") : w.pure ? "ACK" : "other";
-      printf("  hold %2d: tlast @%llu, %s of session %d, beat 0 +%lld, next start +%lld, since the previous grant %lld\n",
-             index++, (unsigned long long)h.tlast, kind, w.session, (long long)(w.first - h.tlast),
-             (long long)(h.next_start - h.tlast), have_previous ? (long long)(grant - previous_grant) : -1LL);
+        if (kinds == kFastRequest || fast_pending)
+          bench.fail("frame @%llu (session %d) cut behind the order tlast @%llu, where the waiting fast "
+                     "retransmission ends a hold",
+                     (unsigned long long)w.first, w.session, (unsigned long long)tlast);
+        if (waited >= limit + tolerance)
+          bench.fail("frame @%llu (session %d) cut, granted %lld cycles after the wait restarted, so it ends a hold",
+                     (unsigned long long)w.first, w.session, (long long)waited);
+        if (rto_pending && kinds == kAckRequest)
+          bench.fail("ACK of session %d @%llu granted while the RTO retransmission waited", w.session,
+                     (unsigned long long)w.first);
+        const WireFrame& next = wire[i + 1];
+        if (!next.order) {
+          int next_kinds = kinds_of(next, tlast);
+          int lowest_next = next_kinds & -next_kinds;
+          if (!next_kinds || next.session == w.session || lowest_next <= highest_kind(kinds))
+            bench.fail("frame @%llu (session %d) cut with no order or higher class behind it",
+                       (unsigned long long)w.first, w.session);
+        }
+        continue;
+      }
+
+      // Holds
+      bool fast = kinds == kFastRequest;
+      uint64_t grant = tlast + 1;
+      uint64_t next_start = start_after(tlast);
+      printf("  hold %2d: tlast @%llu, %s of session %d, beat 0 +%lld, next start +%lld, waited %lld\n", holds++,
+             (unsigned long long)tlast, kinds_name(kinds), w.session, (long long)(w.first - tlast),
+             (long long)(next_start - tlast), (long long)waited);
 
       // One frame per hold, and the order behind it starts once it is granted. A fast retransmission asked for
-      // after the tlast holds the start until its grant, which comes before its beat 0.
-      bool late_fast = w.retransmission && w.session == 1 && h.next_start > h.tlast + 2 && h.next_start < w.first;
-      if (h.next_start != h.tlast + 2 && !late_fast)
+      // after the tlast, or a retransmission that cut the frame granted there, holds the start until its grant,
+      // which comes before its beat 0.
+      bool late = (fast || before.cut) && next_start > tlast + 2 && next_start < w.first;
+      if (next_start != tlast + 2 && !late)
         bench.fail("hold after the order tlast @%llu: next start %lld cycles after the tlast, expected 2",
-                   (unsigned long long)h.tlast, (long long)(h.next_start - h.tlast));
+                   (unsigned long long)tlast, (long long)(next_start - tlast));
+
+      // Requests waiting since the restart, before this hold serves one
+      bool pending_since = !restarted || (!rto_served && rto_late <= restart);
+      for (int s = 0; s < kSessions; s++)
+        if (!served_acks[s] && entered[s] + request_latency <= restart) pending_since = true;
 
       // Which request the hold must serve
-      bool fast_pending = !fast_served && fast_request && h.tlast >= fast_request + request_latency;
-      bool rto_pending = !rto_served && h.tlast >= rto_late;
-      if (w.retransmission && w.session == 1) {
+      if (fast) {
         if (fast_served) bench.fail("second fast retransmission @%llu", (unsigned long long)w.first);
-        if (!fast_request || h.tlast < fast_request)
+        if (!fast_request || tlast < fast_request)
           bench.fail("fast retransmission @%llu before its third duplicate ACK", (unsigned long long)w.first);
         for (uint64_t t : order_ends)
-          if (t >= fast_request + request_latency && t < h.tlast)
+          if (t >= fast_request + request_latency && t < tlast)
             bench.fail("fast retransmission waited past the order tlast @%llu, which should have held it",
                        (unsigned long long)t);
         fast_served = true;
       } else if (fast_pending) {
         bench.fail("hold after @%llu served %s of session %d while the fast retransmission waited",
-                   (unsigned long long)h.tlast, kind, w.session);
-      } else if (w.retransmission && w.session == 2) {
+                   (unsigned long long)tlast, kinds_name(kinds), w.session);
+      } else if (kinds == kRtoRequest) {
         if (rto_served) bench.fail("second RTO retransmission @%llu", (unsigned long long)w.first);
-        if (h.tlast < rto_early) bench.fail("RTO retransmission @%llu before its expiry", (unsigned long long)w.first);
+        if (tlast < rto_early) bench.fail("RTO retransmission @%llu before its expiry", (unsigned long long)w.first);
         rto_served = true;
       } else if (rto_pending) {
         bench.fail("hold after @%llu served %s of session %d while the RTO retransmission waited",
-                   (unsigned long long)h.tlast, kind, w.session);
-      } else if (w.pure && w.session >= 0) {
-        if (h.tlast < entered[w.session]) bench.fail("ACK of session %d before its segment entered", w.session);
+                   (unsigned long long)tlast, kinds_name(kinds), w.session);
+      } else if (kinds == kAckRequest) {
+        if (tlast < entered[w.session]) bench.fail("ACK of session %d before its segment entered", w.session);
         served_acks[w.session]++;
         worst_ack_wait = std::max(worst_ack_wait, (int64_t)(w.first - entered[w.session]));
       } else {
-        bench.fail("hold after @%llu served a frame of session %d that no request explains", (unsigned long long)h.tlast,
+        bench.fail("hold after @%llu served a frame of session %d that no request explains", (unsigned long long)tlast,
                    w.session);
       }
 
-      // Before the first hold the wait counts from the first request, which came long after any grant
-      bool fast_hold = w.retransmission && w.session == 1;
-      if (!have_previous && !fast_hold) {
-        uint64_t first_request = *std::min_element(entered.begin(), entered.end()) + request_latency;
+      // Other holds come at the first order tlast past the limit, counted from the restart
+      if (!fast) {
+        if (restarted && waited < limit - tolerance)
+          bench.fail("hold after the order tlast @%llu came %lld cycles after the last whole control frame or RTO "
+                     "retransmission, limit %llu",
+                     (unsigned long long)tlast, (long long)waited, (unsigned long long)kStarveLimit);
         for (uint64_t t : order_ends)
-          if (t < h.tlast && t > first_request && (int64_t)(t - first_request) >= (int64_t)kStarveLimit + 1 + tolerance)
-            bench.fail("no hold after the order tlast @%llu, %lld cycles after the first request",
-                       (unsigned long long)t, (long long)(t - first_request));
+          if (pending_since && t > restart && t < tlast && (int64_t)(t - restart) >= limit + tolerance &&
+              std::find(hold_ends.begin(), hold_ends.end(), t) == hold_ends.end())
+            bench.fail("no hold after the order tlast @%llu, %lld cycles after the wait restarted",
+                       (unsigned long long)t, (long long)(t - restart));
+        restart = grant;
+        restarted = true;
       }
-
-      // The wait counts from the previous hold's grant while requests are pending throughout
-      bool retry = cut_retry && !fast_hold && !h.behind_cut;
-      if (retry) cut_retry = false;
-      if (h.behind_cut) cut_retry = true;
-      if (have_previous && !fast_hold) {
-        int64_t waited = (int64_t)(h.tlast - previous_grant);
-        if (waited < (int64_t)kStarveLimit + 1 - tolerance && !retry)
-          bench.fail("hold after the order tlast @%llu came %lld cycles after the previous grant, limit %llu",
-                     (unsigned long long)h.tlast, (long long)waited, (unsigned long long)kStarveLimit);
-        bool pending_since = false;
-        for (int s = 0; s < kSessions; s++)
-          if (entered[s] + request_latency <= previous_grant && served_acks[s] == (w.pure && w.session == s ? 1 : 0))
-            pending_since = true;
-        for (uint64_t t : order_ends)
-          if (pending_since && t > previous_grant && t < h.tlast &&
-              (int64_t)(t - previous_grant) >= (int64_t)kStarveLimit + 1 + tolerance)
-            bench.fail("no hold after the order tlast @%llu, %lld cycles after the previous grant",
-                       (unsigned long long)t, (long long)(t - previous_grant));
-      }
-      previous_grant = grant;
-      have_previous = true;
+      hold_ends.push_back(tlast);
     }
+    int two_cycle_starts = 0;
+    for (uint64_t t : order_ends) two_cycle_starts += start_after(t) == t + 2;
+    printf("pacing phase %d: %zu orders, %d holds, %d cut frames, %d starts two cycles after a tlast\n", phase,
+           order_ends.size(), holds, cuts, two_cycle_starts);
     if (!fast_served) bench.fail("no fast retransmission during the stream");
     if (!rto_served) bench.fail("no RTO retransmission during the stream");
     int acks = 0;
     for (int s = 0; s < kSessions; s++) {
       acks += served_acks[s];
-      if (served_acks[s] != 1) bench.fail("session %d: %d duplicate ACKs during the stream, expected 1", s, served_acks[s]);
+      if (served_acks[s] != 1)
+        bench.fail("session %d: %d duplicate ACKs during the stream, expected 1", s, served_acks[s]);
     }
 
-    // Every request is served within one hold interval per request ahead of it
-    int64_t interval = (int64_t)kStarveLimit + 1 + tolerance + frame_cycles(66 + 88) + frame_cycles(66 + 88) + 4;
-    int64_t bound = (int64_t)(kSessions + 2) * interval;
+    // The last ACK against the Readiness figure, taken to this stimulus. Each frame that restarts the wait
+    // (32 ACKs and the RTO retransmission) is granted at most one interval after the one before it: the
+    // limit, the start two cycles after a tlast, beat 0 up to 5 cycles behind a cut, the longest order
+    // frame (88 bytes behind a 66-byte header) and the grant. The fast retransmission restarts nothing
+    // but holds the wire once for its own frame.
+    int64_t interval = limit + tolerance + 2 + 5 + frame_cycles(66 + 88) + 1;
+    int64_t fast_frame = 5 + frame_cycles(66 + 64);
+    int64_t bound = request_latency + (kSessions + 1) * interval + fast_frame + (int64_t)Bench::kGrantToFirstBeat;
     bench.measure("last_ack_behind_orders_cycles", bound).add(worst_ack_wait);
-    printf("pacing phase %d: %d ACKs, the last %lld cycles after its segment (%d x %llu = %lld)\n", phase, acks,
-           (long long)worst_ack_wait, kSessions, (unsigned long long)kStarveLimit + 1,
-           (long long)kSessions * (long long)(kStarveLimit + 1));
+    printf("pacing phase %d: %d ACKs, the last %lld cycles after its segment (bound %lld, %d x %lld and a fast "
+           "retransmission)\n",
+           phase, acks, (long long)worst_ack_wait, (long long)bound, kSessions + 1, (long long)interval);
 
     int sent = 0;
     for (size_t i = first_order; i < bench.orders.size(); i++) sent += bench.orders[i].predicted.result == kSent;
