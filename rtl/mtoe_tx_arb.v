@@ -478,8 +478,7 @@ module mtoe_tx_arb #(
   end
 
   // A RST granted while CLOSED whose session has been opened again by its
-  // end belongs to the old connection, so it is neither restored nor counted
-  // as a cut of the new one
+  // end belongs to the old connection, so a cut does not put it back
   wire end_ctl = fs_end_valid && is_ctl_kind(fs_end_kind);
   assign end_rtx = fs_end_valid && !is_ctl_kind(fs_end_kind) && (fs_end_kind != `MTOE_STX_ORDER);
   wire end_reopened = inf_closed_reg && !closed[inf_session_reg] &&

@@ -68,7 +68,7 @@ module mtoe_tx_frame_chk #(
   a_keep_full :
   assert property (m_mac_tx_tvalid && !m_mac_tx_tlast |-> m_mac_tx_tkeep == 8'hFF);
 
-  // Cuts: never an order, never a frame already cut once
+  // Cuts: never an order, never a frame launched as not cuttable
   a_cut_allowed :
   assert property (launch_cut |-> cur_cuttable_reg && !cur_order);
 
