@@ -249,6 +249,14 @@ module mtoe_tx_arb_chk #(
   assert property ((order_end || start_held) && arb_hold && fs_valid && fs_ready &&
                    fs_kind == `MTOE_STX_RTX_FAST |-> !fs_cuttable);
 
+  // Only a frame that ends a hold is offered as not cuttable: any frame
+  // while the wait is past the limit, and a fast retransmission under the
+  // start hold. Every other frame can be cut on every attempt.
+  wire past_limit = wait_count > WAIT_W'(`MTOE_STARVE_LIMIT);
+  wire held_fast = (order_end || start_held) && arb_hold && fs_kind == `MTOE_STX_RTX_FAST;
+
+  a_uncuttable_ends_hold :
+  assert property (fs_valid |-> fs_cuttable == !(past_limit || held_fast));
 
   // A frame granted as not cuttable is neither cut nor withdrawn. Frames
   // other than orders end in the order they were granted.
