@@ -448,6 +448,7 @@ module tb;
     int beats;
     longint first_cycle;
     longint last_cycle;
+    longint taken[$];
     bit keep_ok;
   endclass
 
@@ -490,6 +491,7 @@ module tb;
         if (!tlast && tkeep != 8'hFF) rx_cur.keep_ok = 0;
         if (tlast && (tkeep == 0 || (tkeep & (tkeep + 8'd1)) != 0)) rx_cur.keep_ok = 0;
         rx_cur.beats++;
+        rx_cur.taken.push_back(cycle);
         if (tlast) begin
           rx_cur.user = tuser;
           rx_cur.last_cycle = cycle;
@@ -927,41 +929,67 @@ module tb;
     m_ip_id[r]++;
   endtask
 
-  // A frame cut once is not cut again: the order waits behind its retry
-  task automatic cut_once(int a, int b, string what);
+  // A launch in cycle t puts the cut beat right behind the beat on the wire
+  // in t: next if that beat is taken in t, else after it
+  function automatic void check_cut_place(Frame f, longint t, string what);
+    int taken_before = 0;
+    bit taken_then = 0;
+    foreach (f.taken[i]) begin
+      if (f.taken[i] <= t) taken_before++;
+      if (f.taken[i] == t) taken_then = 1;
+    end
+    if (f.beats != taken_before + (taken_then ? 1 : 2)) begin
+      error($sformatf(
+            "%s: cut beat is beat %0d, %0d beats taken by the launch cycle%s",
+            what,
+            f.beats - 1,
+            taken_before,
+            taken_then ? ", the last of them in it" : ""
+            ));
+    end
+  endfunction
+
+  // Model of an order committed on the wire
+  function automatic void apply_order(int s, int t);
+    b_valid[s] = 1;
+    b_seq[s]   = m_snd_nxt[s];
+    b_type[s]  = t;
+    b_pay[s]   = ord_pay;
+    m_snd_nxt[s] += ord_pay.size();
+    m_ip_id[s]++;
+  endfunction
+
+  // A control frame is cut by an order on its first attempt and again on
+  // its retry, and goes out whole on the third with no order behind it
+  task automatic cut_again(int a, int b, string what);
     bytes_t exp_a;
     bytes_t exp_b;
     Frame   fa;
     Frame   fb;
     exp_a = expect_ctl(a, `MTOE_CTL_ACK, 0);
     ctl(a, `MTOE_CTL_ACK);
-    while (!(tvalid && tready)) @(negedge clk);
-    @(negedge clk);
-    launch_order(b, 0, 0, int'(cycle));
-    exp_b = expect_order(b, 0, m_snd_nxt[b], ord_pay);
-    get_frame(fa);
-    get_frame(fb);
-    compare_cut(fa, exp_a, {what, " first attempt"});
-    compare(fb, exp_b, {what, " first order"});
-    m_snd_nxt[b] += ord_pay.size();
-    m_ip_id[b]++;
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      automatic string tag = $sformatf("%s attempt %0d", what, attempt);
+      while (!(tvalid && tready)) @(negedge clk);
+      @(negedge clk);
+      launch_order(b, attempt, 0, int'(cycle));
+      exp_b = expect_order(b, attempt, m_snd_nxt[b], ord_pay);
+      get_frame(fa);
+      get_frame(fb);
+      compare_cut(fa, exp_a, tag);
+      check_cut_place(fa, ord_req_cycle, tag);
+      compare(fb, exp_b, {tag, " order"});
+      if (fb.first_cycle != fa.last_cycle + 1) begin
+        error($sformatf(
+              "%s: order beat 0 %0d cycles after the cut beat", tag, fb.first_cycle - fa.last_cycle
+              ));
+      end
+      apply_order(b, attempt);
+    end
     exp_a = expect_ctl(a, `MTOE_CTL_ACK, 0);
-    while (!(tvalid && tready)) @(negedge clk);
-    @(negedge clk);
-    launch_order(b, 1, 0, int'(cycle));
     get_frame(fa);
-    compare(fa, exp_a, {what, " retry"});
+    compare(fa, exp_a, {what, " third attempt"});
     apply_ctl(a, `MTOE_CTL_ACK);
-    exp_b = expect_order(b, 1, m_snd_nxt[b], ord_pay);
-    get_frame(fb);
-    compare(fb, exp_b, {what, " second order"});
-    if (fb.first_cycle <= fa.last_cycle) error({what, ": order overlapped the retry"});
-    b_valid[b] = 1;
-    b_seq[b]   = m_snd_nxt[b];
-    b_type[b]  = 1;
-    b_pay[b]   = ord_pay;
-    m_snd_nxt[b] += ord_pay.size();
-    m_ip_id[b]++;
   endtask
 
   // A fast retransmission never cuts an order, and holds order starts while it waits
@@ -1150,20 +1178,136 @@ module tb;
     get_frame(fa);
     compare_cut(fb, exp_b, {what, " cut RTO retransmission"});
     if (pref && fb.beats > taken + 2) begin
-      error($sformatf("%s: RTO retransmission cut after %0d beats, %0d taken at the request",
-                      what, fb.beats, taken));
+      error($sformatf(
+            "%s: RTO retransmission cut after %0d beats, %0d taken at the request",
+            what,
+            fb.beats,
+            taken
+            ));
     end
     compare(fa, exp_a, {what, " fast retransmission"});
     m_ip_id[a]++;
     if (fa.first_cycle > fb.last_cycle + FAST_AFTER_CUT) begin
-      error($sformatf("%s: fast retransmission %0d cycles after the cut beat", what,
-                      fa.first_cycle - fb.last_cycle));
+      error($sformatf(
+            "%s: fast retransmission %0d cycles after the cut beat",
+            what,
+            fa.first_cycle - fb.last_cycle
+            ));
     end
     $display("%s: beat 0 %0d cycles after the request, %0d after the cut beat", what,
              fa.first_cycle - t0, fa.first_cycle - fb.last_cycle);
     get_frame(fb);
     compare(fb, exp_b, {what, " RTO retransmission again"});
     m_ip_id[b]++;
+  endtask
+
+  // An RTO retransmission cut by an order is cut again on its retry by a
+  // prefetched fast retransmission of another session, and goes out whole
+  // on its third attempt
+  task automatic fast_cuts_cut_rto(int b, int a, int o, string what);
+    bytes_t exp_b;
+    bytes_t exp_a;
+    bytes_t exp_o;
+    Frame   fb;
+    Frame   fa;
+    Frame   fo;
+    int     taken;
+    bytes_t long_pay;
+    for (int i = 0; i < 240; i++) long_pay.push_back(8'(i * 5 + b));
+    b_pay[b] = long_pay;
+    exp_b = expect_rtx(b);
+    @(negedge clk);
+    rtx(b, `MTOE_RTX_RTO);
+
+    // First attempt cut by an order
+    while (!(presented && rx_cur.beats >= 3)) @(negedge clk);
+    launch_order(o, 1, 0, int'(cycle));
+    exp_o = expect_order(o, 1, m_snd_nxt[o], ord_pay);
+    get_frame(fb);
+    get_frame(fo);
+    compare_cut(fb, exp_b, {what, " first attempt"});
+    check_cut_place(fb, ord_req_cycle, {what, " first attempt"});
+    compare(fo, exp_o, {what, " order"});
+    if (fo.first_cycle != fb.last_cycle + 1) begin
+      error($sformatf(
+            "%s: order beat 0 %0d cycles after the cut beat", what, fo.first_cycle - fb.last_cycle
+            ));
+    end
+    apply_order(o, 1);
+
+    // Retry cut by the fast retransmission
+    while (!(presented && rx_cur.beats >= 2)) @(negedge clk);
+    rtx(a, `MTOE_RTX_PREFETCH);
+    while (!(presented && rx_cur.beats >= 12)) @(negedge clk);
+    taken = rx_cur.beats;
+    exp_a = expect_rtx(a);
+    rtx(a, `MTOE_RTX_FAST);
+    get_frame(fb);
+    get_frame(fa);
+    compare_cut(fb, exp_b, {what, " retry"});
+    if (fb.beats > taken + 2) begin
+      error($sformatf(
+            "%s: retry cut after %0d beats, %0d taken at the request", what, fb.beats, taken));
+    end
+    compare(fa, exp_a, {what, " fast retransmission"});
+    m_ip_id[a]++;
+    if (fa.first_cycle > fb.last_cycle + FAST_AFTER_CUT) begin
+      error($sformatf(
+            "%s: fast retransmission %0d cycles after the cut beat",
+            what,
+            fa.first_cycle - fb.last_cycle
+            ));
+    end
+    get_frame(fb);
+    compare(fb, exp_b, {what, " third attempt"});
+    m_ip_id[b]++;
+  endtask
+
+  // An RTO retransmission that waited past the starvation limit behind an
+  // order the MAC holds ends the hold. A fast retransmission of another
+  // session asked for while it is on the wire does not cut it and follows
+  // its tlast.
+  task automatic fast_behind_held_rto(int b, int a, int o, string what);
+    int     mode = mac_mode;
+    bytes_t exp_b;
+    bytes_t exp_a;
+    bytes_t exp_o;
+    Frame   fb;
+    Frame   fa;
+    Frame   fo;
+    mac_mode = MODE_HOLD;
+    @(negedge clk);
+    launch_order(o, 3, 0, int'(cycle));
+    exp_o = expect_order(o, 3, m_snd_nxt[o], ord_pay);
+    while (!tvalid) @(negedge clk);
+    exp_b = expect_rtx(b);
+    rtx(b, `MTOE_RTX_RTO);
+    tick(`MTOE_STARVE_LIMIT + 20);
+    if (!arb_hold) error({what, ": arb_hold low past the starvation limit"});
+    mac_mode = mode;
+    get_frame(fo);
+    compare(fo, exp_o, {what, " order"});
+    apply_order(o, 3);
+
+    while (!(presented && rx_cur.beats >= 2)) @(negedge clk);
+    rtx(a, `MTOE_RTX_PREFETCH);
+    while (!(presented && rx_cur.beats >= 12)) @(negedge clk);
+    exp_a = expect_rtx(a);
+    rtx(a, `MTOE_RTX_FAST);
+    get_frame(fb);
+    compare(fb, exp_b, {what, " RTO retransmission"});
+    m_ip_id[b]++;
+    get_frame(fa);
+    compare(fa, exp_a, {what, " fast retransmission"});
+    m_ip_id[a]++;
+
+    // Granted in the cycle after the tlast, with beat 0 two cycles later
+    if (fa.first_cycle != fb.last_cycle + 3) begin
+      error(
+          $sformatf(
+          "%s: fast retransmission %0d cycles after the tlast", what, fa.first_cycle - fb.last_cycle
+          ));
+    end
   endtask
 
   // A session that closes drops every request but the owed RST, whether it
@@ -2134,15 +2278,18 @@ module tb;
 
     for (int mode = 0; mode < MAC_MODES; mode++) begin
       mac_mode = mode;
-      cut_once(0, 1, $sformatf("m%0d cut once", mode));
-      cut_once(3, 2, $sformatf("m%0d cut once 2", mode));
+      cut_again(0, 1, $sformatf("m%0d cut again", mode));
+      cut_again(3, 2, $sformatf("m%0d cut again 2", mode));
       fast_behind_order(1, 2, $sformatf("m%0d fast behind order", mode));
       prefetch_kept(1, 2, $sformatf("m%0d prefetch kept", mode));
       prefetch_requeued(3, 0, $sformatf("m%0d prefetch read again", mode));
       rtx_before_ctl(0, 1, `MTOE_RTX_FAST, $sformatf("m%0d fast before a control frame", mode));
       rtx_before_ctl(3, 2, `MTOE_RTX_RTO, $sformatf("m%0d RTO before a control frame", mode));
       fast_cuts_rto(1, 2, 10, $sformatf("m%0d fast cuts an RTO retransmission", mode));
-      fast_cuts_rto(1, 2, 16, $sformatf("m%0d prefetched fast cuts an RTO retransmission", mode), 1);
+      fast_cuts_rto(1, 2, 16, $sformatf("m%0d prefetched fast cuts an RTO retransmission", mode),
+                    1);
+      fast_cuts_cut_rto(1, 2, 3, $sformatf("m%0d fast cuts a cut RTO retransmission", mode));
+      fast_behind_held_rto(1, 2, 3, $sformatf("m%0d fast behind a held RTO retransmission", mode));
     end
     fast_behind_rto(2, 3, 1, "fast behind a cutting RTO retransmission");
 

@@ -25,6 +25,11 @@ module tb;
   localparam int KIND_RTO = 1;
   localparam int KIND_FAST = 2;
   localparam int KINDS = 3;
+  localparam int KIND_BOTH = 3;
+
+  // Cycles either side of the point where the wait passes the limit, in
+  // which a request may or may not be held
+  localparam int HOLD_SLACK = 3;
 
   localparam int DRIVE_IDLE = 0;
   localparam int DRIVE_ALWAYS = 1;
@@ -499,6 +504,7 @@ module tb;
     int beats;
     bit commit;
     int strobe_at;
+    int gap;
     bit framed;
     bytes_t pay;
     longint start;
@@ -508,8 +514,10 @@ module tb;
   // Frames seen on the MAC
   class WireFrame;
     int session;
+    int kind;
     longint first;
     longint last;
+    longint taken[$];
     bit user;
     int beats;
     bytes_t data;
@@ -526,6 +534,8 @@ module tb;
   Order result_q[$];
   int drive_mode = DRIVE_IDLE;
   bit drive_kick = 0;
+  int start_gap = 0;
+  int ready_streak = 0;
   int long_percent = 0;
   int only_session = -1;
   int only_type = -1;
@@ -565,6 +575,7 @@ module tb;
     o.beats = (o.len + 7) / 8;
     o.commit = $urandom_range(0, 99) >= abort_percent;
     o.strobe_at = $urandom_range(1, 3);
+    o.gap = (start_gap > 0) ? $urandom_range(0, start_gap) : 0;
     // an abort sampled before a delayed launch cancels the frame
     o.framed = o.commit || (o.beats <= `MTOE_FIT_BEATS) || (o.strobe_at >= o.beats - `MTOE_FIT_BEATS);
     for (int i = 0; i < o.len; i++) o.pay.push_back(8'($urandom));
@@ -622,13 +633,28 @@ module tb;
     end
   endtask
 
-  // Request frame: whole if good, a matching prefix if cut
+  function automatic bit prefix_match(WireFrame f, input bytes_t exp);
+    for (int i = 0; i < (f.beats - 1) * 8 && i < exp.size(); i++)
+    if (f.data[i] !== exp[i]) return 0;
+    return 1;
+  endfunction
+
+  // Request frame: whole if good, a matching prefix if cut. With an ACK and
+  // a retransmission both asked for, the length tells a whole frame.
   task automatic check_req_frame(WireFrame f);
     bytes_t none;
     bytes_t exp;
+    bytes_t exp_ack;
     checks++;
-    if (req_kind == KIND_ACK) exp = session_frame(REQ, 8'h10, m_snd_nxt[REQ], m_ip_id[REQ], none);
-    else exp = session_frame(REQ, 8'h18, b_seq[REQ], m_ip_id[REQ], b_pay[REQ]);
+    exp_ack = session_frame(REQ, 8'h10, m_snd_nxt[REQ], m_ip_id[REQ], none);
+    exp = session_frame(REQ, 8'h18, b_seq[REQ], m_ip_id[REQ], b_pay[REQ]);
+    f.kind = KIND_RTO;
+    if (req_kind == KIND_ACK || (req_kind == KIND_BOTH && (f.user ? prefix_match(
+            f, exp_ack
+        ) : f.data.size() == exp_ack.size()))) begin
+      exp = exp_ack;
+      f.kind = KIND_ACK;
+    end
     if (f.user) begin
       req_cut++;
       if (f.beats > (exp.size() + 7) / 8) error("cut request frame longer than the frame");
@@ -661,6 +687,7 @@ module tb;
 
   // Strategy: handshakes of the cycle that ends at this edge
   task automatic strategy_sample();
+    ready_streak = s_start_ready ? ready_streak + 1 : 0;
     if (drive_order == null) return;
     if (s_start_valid && s_start_ready && !drive_started) begin
       drive_started = 1;
@@ -696,7 +723,7 @@ module tb;
       return;
     end
     next = drive_started ? int'(cycle + 1 - drive_order.start) : 0;
-    s_start_valid <= !drive_started;
+    s_start_valid <= !drive_started && ready_streak >= drive_order.gap;
     s_start_session <= SESSION_W'(drive_order.session);
     s_start_type <= `MTOE_TYPE_W'(drive_order.type_index);
     s_order_tvalid <= drive_sent < drive_order.beats;
@@ -744,6 +771,7 @@ module tb;
     if (tvalid && tready) begin
       for (int k = 0; k < 8; k++) if (tkeep[k]) wire_cur.data.push_back(tdata[k*8+:8]);
       wire_cur.beats++;
+      wire_cur.taken.push_back(cycle);
       if (tlast) begin
         wire_cur.last = cycle;
         wire_cur.user = tuser;
@@ -909,6 +937,10 @@ module tb;
   longint wire_sum[KINDS];
   int wire_count[KINDS];
   int behind_min[KINDS];
+  int again_runs[KINDS];
+  int again_min[KINDS];
+  int again_max[KINDS];
+  int retry_wait_max[KINDS];
   int long_runs[KINDS];
   int long_min[KINDS];
   int long_max[KINDS];
@@ -1048,9 +1080,24 @@ module tb;
     only_session = -1;
   endtask
 
+  // A launch in cycle t puts the cut beat right behind the beat on the wire
+  // in t: next if that beat is taken in t, else after it
+  function automatic bit cut_placed(WireFrame f, longint t);
+    int taken_before = 0;
+    bit taken_then = 0;
+    foreach (f.taken[i]) begin
+      if (f.taken[i] <= t) taken_before++;
+      if (f.taken[i] == t) taken_then = 1;
+    end
+    return f.beats == taken_before + (taken_then ? 1 : 2);
+  endfunction
+
   // 3 and 4. A request in flight cut by an order launch, the order's beat 0
-  // right after the cut beat, then the retry not cut by the next start. The
-  // long order (40 beats of payload) launches 29 cycles after its start,
+  // right after the cut beat. The retry of an ACK or RTO retransmission is
+  // cut again by the next start and goes out whole on the attempt after,
+  // unless it was granted past the limit. The retry of a fast retransmission
+  // ends the start hold, so it is not cut and the next start waits behind it.
+  // The long order (40 beats of payload) launches 29 cycles after its start,
   // well inside a retransmission of 47 beats.
   task automatic start_one(output longint started);
     longint begun = cycle;
@@ -1073,8 +1120,11 @@ module tb;
     int skip;
     int delay = 0;
     int taken_so_far;
+    int ri;
     longint t;
     longint t2;
+    longint asked;
+    longint retry_wait;
     bytes_t none;
     bytes_t shape;
     WireFrame cut;
@@ -1098,6 +1148,7 @@ module tb;
       skip = run % (beats - 3 - delay);
     end
     xi = wire_log.size();
+    asked = cycle;
     request(kind);
 
     // Let the request's frame reach the wire and run a few beats
@@ -1130,6 +1181,15 @@ module tb;
           $sformatf(
           "run %0d: order beat 0 %0d cycles after the cut beat was taken", run, ord.first - cut.last
           ));
+    if (!long_order && cut.user && !cut_placed(cut, t))
+      error($sformatf(
+            "run %0d: %s cut after %0d beats, not behind the beat on the wire at the start",
+            run,
+            kind_name(
+                kind
+            ),
+            cut.beats
+            ));
     if (!long_order) begin
       if (ord.first - t < wire_min[kind]) wire_min[kind] = int'(ord.first - t);
       if (ord.first - t > wire_max[kind]) wire_max[kind] = int'(ord.first - t);
@@ -1137,7 +1197,7 @@ module tb;
       wire_count[kind]++;
     end
 
-    // The retry goes next, and another start during it waits behind it
+    // The retry goes next, and another start comes while it is on the wire
     while (!(wire_on && wire_cur.session == REQ)) begin
       @(negedge clk);
       if (wire_log.size() > xi + 2) begin
@@ -1153,21 +1213,62 @@ module tb;
     if (wire_log.size() < xi + 4) return;
     retry = wire_log[xi+2];
     ord2  = wire_log[xi+3];
-    if (retry.session != REQ) error("frame after the order is not the retry");
-    else if (retry.user)
-      error($sformatf("run %0d: retry of the %s was cut again", run, kind_name(kind)));
+    if (retry.session != REQ) begin
+      error("frame after the order is not the retry");
+      return;
+    end
     if (taken_so_far != xi + 2 || t2 > retry.last)
       error($sformatf("run %0d: second start was not taken during the retry", run));
-    if (ord2.session >= ORDER_SESSIONS) error("frame after the retry is not the order");
-    else if (ord2.first <= retry.last) error("order overlapped the retry");
-    if (ord2.first - t2 < behind_min[kind]) behind_min[kind] = int'(ord2.first - t2);
-    if (ord2.first - t2 > behind_max[kind]) behind_max[kind] = int'(ord2.first - t2);
+    if (ord2.session >= ORDER_SESSIONS) begin
+      error("frame after the retry is not the order");
+      return;
+    end
+
+    // A retry granted while the wait is within the limit can be cut. It is
+    // granted two cycles before its beat 0 and the wait counts from the
+    // cycle after the request, so runs close to the limit are left out.
+    retry_wait = retry.first - asked;
+    if (retry_wait > retry_wait_max[kind]) retry_wait_max[kind] = int'(retry_wait);
+    if (kind != KIND_FAST && retry_wait <= STARVE_LIMIT + 1) begin
+      again_runs[kind]++;
+      if (!retry.user)
+        error($sformatf("run %0d: retry of the %s was not cut by the start", run, kind_name(kind)));
+      else if (ord2.first != retry.last + 1)
+        error($sformatf(
+              "run %0d: order beat 0 %0d cycles after the retry's cut beat was taken",
+              run,
+              ord2.first - retry.last
+              ));
+      else if (!cut_placed(retry, t2))
+        error($sformatf(
+              "run %0d: retry of the %s cut after %0d beats, not behind the beat on the wire at the start",
+              run,
+              kind_name(
+                  kind
+              ),
+              retry.beats
+              ));
+      if (ord2.first - t2 < again_min[kind]) again_min[kind] = int'(ord2.first - t2);
+      if (ord2.first - t2 > again_max[kind]) again_max[kind] = int'(ord2.first - t2);
+
+      // With no start behind it, the attempt after goes out whole
+      wait_req_frame(xi + 4, 0, ri);
+      if (ri < 0) return;
+      if (ri != xi + 4 || wire_log[ri].user)
+        error($sformatf(
+              "run %0d: third attempt of the %s was not sent whole next", run, kind_name(kind)));
+    end else if (kind == KIND_FAST || retry_wait > STARVE_LIMIT + WAIT_SLACK + HOLD_SLACK) begin
+      if (retry.user)
+        error($sformatf("run %0d: retry of the %s that ends a hold was cut", run, kind_name(kind)));
+      if (ord2.first <= retry.last) error("order overlapped the retry");
+      if (ord2.first - t2 < behind_min[kind]) behind_min[kind] = int'(ord2.first - t2);
+      if (ord2.first - t2 > behind_max[kind]) behind_max[kind] = int'(ord2.first - t2);
+    end
   endtask
 
-  // 5. An ACK granted in the idle cycle after an order's tlast and withdrawn
-  // by the next start before its first beat has not used its one cut. Its
-  // retry is cut by a start while it is on the wire, and the order's beat 0
-  // follows the cut beat.
+  // 5. An ACK granted in the idle cycle after an order's tlast is withdrawn
+  // by the next start before its first beat. Its retry is cut by a start
+  // while it is on the wire, and the order's beat 0 follows the cut beat.
   int withdraw_tries = 0;
   int withdraw_runs = 0;
 
@@ -1241,8 +1342,8 @@ module tb;
   endtask
 
   // 6. A retransmission cut after its session closed, or after its list ran
-  // empty, is not sent again, and its cut goes with it. The next
-  // retransmission is then a first attempt and is cut by a start.
+  // empty, is not sent again. The next retransmission is cut by a start and
+  // sent again whole.
   int drop_runs = 0;
 
   task automatic cut_after_drop(int run);
@@ -1387,6 +1488,103 @@ module tb;
     long_short   = 0;
   endtask
 
+  // 8. Requests behind a stream of short orders, each started up to six
+  // cycles after s_start_ready rises. A request is granted in the gap after
+  // an order's tlast and cut or withdrawn by the next start, attempt after
+  // attempt. Those attempts do not restart the wait, so once it passes the
+  // limit the start after an order's tlast is held, and the request goes
+  // out whole right after that order frame. An RTO retransmission and an
+  // ACK asked for together are served one per hold in class order, and the
+  // ACK's wait counts from the retransmission's grant.
+  int cut_hold_runs[KIND_BOTH+1];
+  int cut_hold_attempts_max = 0;
+  int cut_hold_wire_max = 0;
+  int cut_hold_late_max = 0;
+
+  task automatic request_both();
+    req_kind    = KIND_BOTH;
+    ctl_valid   = 1;
+    ctl_session = SESSION_W'(REQ);
+    ctl_kind    = `MTOE_CTL_ACK;
+    ctl_seq     = 0;
+    rtx_valid   = 1;
+    rtx_session = SESSION_W'(REQ);
+    rtx_kind    = `MTOE_RTX_RTO;
+    rtx_una     = st_snd_una[REQ];
+    @(negedge clk);
+    ctl_valid = 0;
+    rtx_valid = 0;
+  endtask
+
+  // The first whole request frame from entry from, of the given kind, whose
+  // wait counts from the cycle after since. The order frame right before it
+  // ends no earlier than the wait passes the limit, and no later than the
+  // first order frame that ends after it passed.
+  task automatic served_at_hold(int run, int kind, int from, longint since, int withdrawn_then,
+                                output int ri);
+    int cut_on_wire = 0;
+    int sure = -1;
+    longint hold_from = since + STARVE_LIMIT + 1;
+    string tag = $sformatf("run %0d %s", run, kind_name(kind));
+    wait_req_frame(from, 1, ri);
+    if (ri < 0) return;
+    checks++;
+    if (wire_log[ri].kind != kind) begin
+      error($sformatf("%s: first whole request frame is of another kind", tag));
+      return;
+    end
+    for (int i = from; i < ri; i++) begin
+      if (wire_log[i].session == REQ) cut_on_wire++;
+      else if (sure < 0 && wire_log[i].last >= hold_from + HOLD_SLACK) sure = i;
+    end
+    if (ri == from || wire_log[ri-1].session >= ORDER_SESSIONS) begin
+      error($sformatf("%s: whole frame not right after an order frame", tag));
+      return;
+    end
+    if (wire_log[ri-1].last < hold_from - HOLD_SLACK)
+      error($sformatf(
+            "%s: sent whole after an order frame ending %0d cycles before the wait passed the limit",
+            tag,
+            hold_from - wire_log[ri-1].last
+            ));
+    if (sure >= 0 && ri > sure + 1)
+      error($sformatf(
+            "%s: %0d order frame(s) went ahead after the wait passed the limit", tag, ri - sure - 1
+            ));
+    if (cut_on_wire > cut_hold_wire_max) cut_hold_wire_max = cut_on_wire;
+    if (cut_on_wire + withdrawn_req - withdrawn_then > cut_hold_attempts_max)
+      cut_hold_attempts_max = cut_on_wire + withdrawn_req - withdrawn_then;
+    if (wire_log[ri].first - hold_from > cut_hold_late_max)
+      cut_hold_late_max = int'(wire_log[ri].first - hold_from);
+  endtask
+
+  task automatic cut_until_hold(int run, int kind);
+    int fi;
+    int ri;
+    int withdrawn_then;
+    longint asked;
+    quiesce();
+    mac_phase = (run * 5) % PACE_PERIOD;
+    long_percent = 0;
+    abort_percent = 50;
+    start_gap = 6;
+    drive_mode = DRIVE_ALWAYS;
+    wait_order_beat0();
+    tick($urandom_range(0, 20));
+    fi = wire_log.size();
+    withdrawn_then = withdrawn_req;
+    asked = cycle;
+    if (kind == KIND_BOTH) request_both();
+    else request(kind);
+    served_at_hold(run, (kind == KIND_BOTH) ? KIND_RTO : kind, fi, asked, withdrawn_then, ri);
+    if (kind == KIND_BOTH && ri >= 0) begin
+      withdrawn_then = withdrawn_req;
+      served_at_hold(run, KIND_ACK, ri + 1, wire_log[ri].first - 2, withdrawn_then, ri);
+    end
+    if (ri >= 0) cut_hold_runs[kind]++;
+    start_gap = 0;
+  endtask
+
   // Start to wire on an idle link
   task automatic idle_start(int run);
     int xi;
@@ -1453,6 +1651,10 @@ module tb;
       wire_sum[k] = 0;
       wire_count[k] = 0;
       behind_min[k] = 1 << 30;
+      again_runs[k] = 0;
+      again_min[k] = 1 << 30;
+      again_max[k] = 0;
+      retry_wait_max[k] = 0;
       long_runs[k] = 0;
       long_min[k] = 1 << 30;
       long_max[k] = 0;
@@ -1515,8 +1717,20 @@ module tb;
       $display("start to wire behind a %s in flight: %0d runs, t+%0d to t+%0d, mean t+%0.1f",
                kind_name(k), wire_count[k], wire_min[k], wire_max[k],
                wire_count[k] ? real'(wire_sum[k]) / wire_count[k] : 0.0);
-      $display("  start during its uncut retry: beat 0 at t+%0d to t+%0d", behind_min[k],
-               behind_max[k]);
+      if (again_runs[k] > 0)
+        $display(
+            "  retry cut again by a start: %0d runs, beat 0 at t+%0d to t+%0d",
+            again_runs[k],
+            again_min[k],
+            again_max[k]
+        );
+      if (behind_max[k] > 0)
+        $display(
+            "  start during its retry under the hold: beat 0 at t+%0d to t+%0d",
+            behind_min[k],
+            behind_max[k]
+        );
+      $display("  retry beat 0 at most %0d cycles after the request", retry_wait_max[k]);
       if (long_runs[k] > 0)
         $display(
             "  320-byte order launched at t+29 into it: %0d runs, beat 0 at launch+%0d to +%0d",
@@ -1531,7 +1745,7 @@ module tb;
              withdraw_runs, withdraw_tries);
     for (int run = 0; run < 2 * PACE_PERIOD; run++) cut_after_drop(run);
     quiesce();
-    $display("retransmission cut after a close or an empty list, then cut again: %0d runs",
+    $display("retransmission cut after a close or an empty list, then a new one cut: %0d runs",
              drop_runs);
 
     for (int k = 0; k < KINDS; k++) begin
@@ -1542,6 +1756,18 @@ module tb;
     $display(
         "held request after the tlast, strategy always starting: %0d ACK, %0d RTO, %0d fast rounds, %0d with a start waiting",
         held_runs[KIND_ACK], held_runs[KIND_RTO], held_runs[KIND_FAST], held_pressed);
+
+    for (int k = 0; k <= KIND_BOTH; k++) cut_hold_runs[k] = 0;
+    for (int run = 0; run < PACE_PERIOD; run++) begin
+      cut_until_hold(run, KIND_ACK);
+      cut_until_hold(run, KIND_RTO);
+      cut_until_hold(run, KIND_BOTH);
+    end
+    quiesce();
+    $display(
+        "request cut on every attempt until the hold: %0d ACK, %0d RTO, %0d with both, up to %0d cut on the wire and %0d attempts in all, beat 0 at most %0d cycles after the wait passed the limit",
+        cut_hold_runs[KIND_ACK], cut_hold_runs[KIND_RTO], cut_hold_runs[KIND_BOTH],
+        cut_hold_wire_max, cut_hold_attempts_max, cut_hold_late_max);
 
     $display("request frames: %0d good, %0d cut on the wire, %0d grants in all", req_good, req_cut,
              attempts_req);
@@ -1555,7 +1781,9 @@ module tb;
         wait_runs[KIND_ACK] > 0 && past_limit[KIND_RTO] > 0 && past_limit[KIND_ACK] > 0 && cut_runs[KIND_ACK] > 0 &&
         cut_runs[KIND_RTO] > 0 && cut_runs[KIND_FAST] > 0 && long_runs[KIND_RTO] > 0 &&
         long_runs[KIND_FAST] > 0 && withdraw_runs > 0 && drop_runs > 0 &&
-        held_runs[KIND_ACK] > 0 && held_runs[KIND_RTO] > 0 && held_runs[KIND_FAST] > 0 && held_pressed > 0 && orders_sent > 0 && orders_aborted > 0)
+        held_runs[KIND_ACK] > 0 && held_runs[KIND_RTO] > 0 && held_runs[KIND_FAST] > 0 && held_pressed > 0 && orders_sent > 0 && orders_aborted > 0 &&
+        again_runs[KIND_ACK] > 0 && again_runs[KIND_RTO] > 0 && cut_hold_runs[KIND_BOTH] > 0 &&
+        cut_hold_wire_max >= 2)
       $display("PASS tx_fair: %0d checks", checks);
     else $display("FAIL tx_fair: %0d errors, %0d checks", errors, checks);
     $finish;
