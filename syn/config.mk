@@ -134,8 +134,10 @@ export MTOE_HOLD_BUFFER_PERCENT = 100
 # Hold margin
 # BC hold from a flop into a RAM macro's write data can close at zero in the
 # repair after global routing and come out short after detailed routing
-# (0.1 ps in the timers, 17 ps in the session engine), so the repairs of
-# those units aim above zero.
-MTOE_HOLD_MARGIN_timers = 10
-MTOE_HOLD_MARGIN_rx_tcp = 30
+# (0.1 ps in the timers, 17 ps in the session engine, 30.9 ps in the frame
+# engine's IP ID register file), so the repairs of those units aim above
+# zero.
+MTOE_HOLD_MARGIN_timers   = 10
+MTOE_HOLD_MARGIN_rx_tcp   = 30
+MTOE_HOLD_MARGIN_tx_frame = 40
 export HOLD_SLACK_MARGIN = $(or $(MTOE_HOLD_MARGIN_$(MTOE_UNIT)),0)
