@@ -40,8 +40,8 @@ module tx_arb #(
     input wire                   fs_end_poison,
     input wire                   fs_end_sent,
 
-    // Hold proof only: whether the frame granted now will be withdrawn
-    input wire withdraw_pick
+    // Hold proof only: whether the frame granted now will end cut
+    input wire cut_pick
 );
 
   wire                     rr_req_valid;
@@ -124,91 +124,79 @@ module tx_arb #(
   always @(posedge clk) first <= 1'b0;
   always @* if (first) assume (rst);
 
+  // Start hold, from an order's frame end while arb_hold stays high
+  wire order_end = fs_end_valid && fs_end_kind == `MTOE_STX_ORDER;
+  reg  start_hold_reg;
+  always @(posedge clk) begin
+    if (rst) start_hold_reg <= 1'b0;
+    else start_hold_reg <= order_end || (start_hold_reg && arb_hold);
+  end
+  wire start_hold = (order_end || start_hold_reg) && arb_hold;
+  wire fast_offer = fs_valid && fs_kind == `MTOE_STX_RTX_FAST;
+
 `ifdef ARB_CUT
   function is_rtx;
     input [`MTOE_STX_W-1:0] kind;
     is_rtx = (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
   endfunction
 
-  // Last end of each session and class, as seen at the ports. A frame
-  // withdrawn before its first beat (cut, not sent) was not cut on the wire.
-  // The cut goes with its request: a session that closes drops every request
-  // but the RST, a session that opens again drops that RST, and a buffer read
-  // that finds nothing ends a retransmission. A RST granted while CLOSED that
-  // ends after the session opened again counts for nothing.
-  wire [SESSIONS-1:0] closed;
-  reg  [SESSIONS-1:0] closed_prev;
-  genvar g;
-  generate
-    for (g = 0; g < SESSIONS; g = g + 1) begin : g_closed
-      assign closed[g] = (tcp_state[g*`MTOE_STATE_W+:`MTOE_STATE_W] == `MTOE_ST_CLOSED);
-    end
-  endgenerate
-  wire [SESSIONS-1:0] closing = closed & ~closed_prev;
-  wire [SESSIONS-1:0] opening = ~closed & closed_prev;
-
-  reg  [SESSIONS-1:0] granted_closed;
-  always @(posedge clk) begin
-    if (fs_valid && fs_ready && !is_rtx(fs_kind)) granted_closed[fs_session] <= closed[fs_session];
-  end
-
-  reg [SESSION_W-1:0] read_session;
-  always @(posedge clk) begin
-    if (rr_req_valid && rr_req_ready) read_session <= rr_req_session;
-  end
-
-  reg [SESSIONS-1:0] ctl_cut_last;
-  reg [SESSIONS-1:0] rtx_cut_last;
-  reg [SESSIONS-1:0] ctl_cut_next;
-  reg [SESSIONS-1:0] rtx_cut_next;
-  always @* begin
-    ctl_cut_next = ctl_cut_last;
-    rtx_cut_next = rtx_cut_last;
-    if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
-      if (is_rtx(fs_end_kind)) begin
-        rtx_cut_next[fs_end_session] = fs_end_cut && fs_end_sent;
-      end else begin
-        ctl_cut_next[fs_end_session] = fs_end_cut && fs_end_sent &&
-            !(granted_closed[fs_end_session] && !closed[fs_end_session]) &&
-            (!closed[fs_end_session] || fs_end_kind == `MTOE_STX_RST);
-      end
-    end
-    if (rr_desc_valid && !rr_desc_found) rtx_cut_next[read_session] = 1'b0;
-    ctl_cut_next = ctl_cut_next & ~closing & ~opening;
-    rtx_cut_next = rtx_cut_next & ~closed;
-  end
-
+  // Frames end in grant order with their own session and kind, at most two
+  // are open, and only a frame granted cuttable ends cut. Orders are never
+  // cut.
+  wire                   grant = fs_valid && fs_ready;
+  wire                   frame_end = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER;
+  reg  [            1:0] open_frames;
+  reg  [  SESSION_W-1:0] oldest_session;
+  reg  [`MTOE_STX_W-1:0] oldest_kind;
+  reg                    oldest_cuttable;
+  reg  [  SESSION_W-1:0] newest_session;
+  reg  [`MTOE_STX_W-1:0] newest_kind;
+  reg                    newest_cuttable;
   always @(posedge clk) begin
     if (rst) begin
-      ctl_cut_last <= 0;
-      rtx_cut_last <= 0;
-      closed_prev  <= {SESSIONS{1'b1}};
+      open_frames <= 2'd0;
     end else begin
-      ctl_cut_last <= ctl_cut_next;
-      rtx_cut_last <= rtx_cut_next;
-      closed_prev  <= closed;
+      open_frames <= open_frames + {1'b0, grant} - {1'b0, frame_end};
     end
-  end
-
-  // The frame engine cuts or withdraws only a frame granted cuttable
-  reg [SESSIONS-1:0] ctl_granted_cuttable;
-  reg [SESSIONS-1:0] rtx_granted_cuttable;
-  always @(posedge clk) begin
-    if (rst) begin
-      ctl_granted_cuttable <= 0;
-      rtx_granted_cuttable <= 0;
-    end else if (fs_valid && fs_ready) begin
-      if (is_rtx(fs_kind)) rtx_granted_cuttable[fs_session] <= fs_cuttable;
-      else ctl_granted_cuttable[fs_session] <= fs_cuttable;
+    if (frame_end && open_frames == 2'd2) begin
+      oldest_session  <= newest_session;
+      oldest_kind     <= newest_kind;
+      oldest_cuttable <= newest_cuttable;
+    end else if (grant && (open_frames == 2'd0 || frame_end)) begin
+      oldest_session  <= fs_session;
+      oldest_kind     <= fs_kind;
+      oldest_cuttable <= fs_cuttable;
+    end
+    if (grant) begin
+      newest_session  <= fs_session;
+      newest_kind     <= fs_kind;
+      newest_cuttable <= fs_cuttable;
     end
   end
   always @* begin
-    if (fs_end_valid && fs_end_cut && fs_end_kind != `MTOE_STX_ORDER) begin
-      assume (is_rtx(fs_end_kind) ? rtx_granted_cuttable[fs_end_session] :
-              ctl_granted_cuttable[fs_end_session]);
+    if (frame_end) begin
+      assume (open_frames != 2'd0 && fs_end_session == oldest_session &&
+              fs_end_kind == oldest_kind && (oldest_cuttable || !fs_end_cut));
+    end
+    if (grant && !frame_end) assume (open_frames != 2'd2);
+    if (order_end) assume (!fs_end_cut);
+  end
+
+  // Last frame end, for the covers
+  reg                   last_cut;
+  reg [  SESSION_W-1:0] last_session;
+  reg [`MTOE_STX_W-1:0] last_kind;
+  always @(posedge clk) begin
+    if (rst) begin
+      last_cut <= 1'b0;
+    end else if (fs_end_valid && fs_end_kind != `MTOE_STX_ORDER) begin
+      last_cut     <= fs_end_cut && fs_end_sent;
+      last_session <= fs_end_session;
+      last_kind    <= fs_end_kind;
     end
   end
-  wire offer_cut_last = is_rtx(fs_kind) ? rtx_cut_last[fs_session] : ctl_cut_last[fs_session];
+  wire again = last_cut && last_session == fs_session && last_kind == fs_kind;
+  wire again_end = last_cut && last_session == fs_end_session && last_kind == fs_end_kind;
 
   always @(posedge clk) begin
     if (!rst && !first) begin
@@ -216,98 +204,99 @@ module tx_arb #(
       assert (!(fs_valid && fs_kind == `MTOE_STX_ORDER));
       assert (!(fs_valid && ord_req));
 
-      // a frame cut once is offered uncuttable
-      assert (!(fs_valid && fs_cuttable && offer_cut_last));
+      // a fast retransmission under the start hold is not cuttable
+      assert (!(fast_offer && start_hold && fs_cuttable));
     end
   end
 
   // Reachability
   always @(posedge clk) begin
     if (!rst && !first) begin
-      cover (fs_valid && !fs_cuttable && offer_cut_last);
+      cover (fast_offer && start_hold);
       cover (fs_valid && fs_ready && fs_cuttable && is_rtx(fs_kind));
-      cover (fs_end_valid && fs_end_cut && is_rtx(fs_end_kind));
+      cover (fs_valid && fs_cuttable && again && !is_rtx(fs_kind));
+      cover (fs_valid && fs_cuttable && again && is_rtx(fs_kind));
+      cover (fs_end_valid && fs_end_cut && fs_end_sent && again_end);
     end
   end
 `elsif ARB_HOLD
   localparam WAIT_W = 10;
   localparam [WAIT_W-1:0] HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
 
-  // A frame is withdrawn only in the few cycles after its own grant
-  reg [2:0] since_grant;
-  reg       granted;
-  always @(posedge clk) begin
-    if (rst) begin
-      granted     <= 1'b0;
-      since_grant <= 3'd4;
-    end else if (fs_valid && fs_ready) begin
-      granted     <= 1'b1;
-      since_grant <= 3'd0;
-    end else if (since_grant != 3'd4) begin
-      since_grant <= since_grant + 1'b1;
-    end
-  end
-  wire withdrawal = fs_end_valid && fs_end_cut && !fs_end_sent;
-  always @* begin
-    if (withdrawal)
-      assume (granted && since_grant != 3'd0 && since_grant <= 3'd3 && !(fs_valid && fs_ready));
-  end
-
   // Frames end in grant order, one end per grant, and at most two are open
+  wire grant = fs_valid && fs_ready;
   wire frame_end = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER;
+  wire frame_cut = fs_end_valid && fs_end_cut;
   reg [1:0] open_frames;
   always @(posedge clk) begin
     if (rst) open_frames <= 2'd0;
-    else open_frames <= open_frames + {1'b0, fs_valid && fs_ready} - {1'b0, frame_end};
+    else open_frames <= open_frames + {1'b0, grant} - {1'b0, frame_end};
   end
   always @* begin
     if (frame_end) assume (open_frames != 2'd0);
-    if (fs_valid && fs_ready && !frame_end) assume (open_frames != 2'd2);
+    if (grant && !frame_end) assume (open_frames != 2'd2);
   end
 
-  // Cycles a request has waited without a grant
-  wire grant = fs_valid && fs_ready;
+  // Cycles a request has waited without a grant, and cycles since the
+  // latest grant
   reg [WAIT_W-1:0] starve_count;
+  reg [WAIT_W-1:0] grant_age;
   always @(posedge clk) begin
     if (rst || grant || !u_arb.waiting) starve_count <= 0;
     else if (starve_count != HOLD_BOUND) starve_count <= starve_count + 1'b1;
+    if (rst || grant) grant_age <= 0;
+    else if (grant_age != HOLD_BOUND) grant_age <= grant_age + 1'b1;
   end
 
-  // Each open frame is chosen at its grant to be withdrawn or to stand, and
-  // its end must agree. The wait since the last grant that stands lies
-  // between a count that also restarts when nothing waits and one that
-  // does not.
+  // Each frame is chosen at its grant to end cut (withdrawn included) or
+  // whole, and its end must agree. The wait since the last frame sent whole
+  // lies between a count that also restarts when nothing waits and one
+  // that does not.
   reg [1:0] picks;
   reg [WAIT_W-1:0] stand_wait;
   reg [WAIT_W-1:0] stand_age;
   wire pick_oldest = (open_frames == 2'd2) ? picks[1] : picks[0];
-  wire stands = grant && !withdraw_pick;
+  wire stands = grant && !cut_pick;
   always @(posedge clk) begin
-    if (grant) picks <= {picks[0], withdraw_pick};
+    if (grant) picks <= {picks[0], cut_pick};
     if (rst || stands || !u_arb.waiting) stand_wait <= 0;
     else if (stand_wait != HOLD_BOUND) stand_wait <= stand_wait + 1'b1;
     if (rst || stands) stand_age <= 0;
     else if (stand_age != HOLD_BOUND) stand_age <= stand_age + 1'b1;
   end
   always @* begin
-    if (frame_end) assume (withdrawal == pick_oldest);
-    if (withdrawal) assume (frame_end);
+    if (frame_end) assume (frame_cut == pick_oldest);
+    if (frame_cut) assume (frame_end);
   end
+
+  // Cycles since the latest grant that can still restart the wait, which
+  // is the last frame sent whole once every frame has ended
+  wire [WAIT_W-1:0] live_age = (open_frames == 2'd0) ? stand_age : grant_age;
+  wire hold_now = arb_hold && !(fs_valid && fs_cuttable);
 
   always @(posedge clk) begin
     if (!rst && !first) begin
-      // hold and no cut once the wait passes the limit
-      assert (!(starve_count == HOLD_BOUND && !(arb_hold && (!fs_valid || !fs_cuttable))));
+      // hold and no cut once the wait passes the limit, counted from any
+      // grant, or from the last frame sent whole once every frame has ended
+      assert (!(starve_count == HOLD_BOUND && !hold_now));
+      assert (!(open_frames == 2'd0 && stand_wait == HOLD_BOUND && !hold_now));
 
-      // with every frame ended, the wait counts from the last grant that stands
+      // with every frame ended, the wait counts from the last frame sent whole
       assert (!(open_frames == 2'd0 && stand_wait > u_arb.wait_reg));
       assert (!(open_frames == 2'd0 && u_arb.wait_reg > stand_age));
 
+      // a frame is offered not cuttable only when it ends a hold
+      assert (!(fs_valid && !fs_cuttable && !(arb_hold && live_age == HOLD_BOUND) &&
+                !(fast_offer && start_hold)));
+
       // induction invariants: our counts against the unit's wait and its
-      // kept counts, by which open frames were chosen to be withdrawn
+      // kept counts, by which open frames were chosen to be cut
       assert (starve_count <= u_arb.wait_reg);
       assert (u_arb.open_reg == open_frames);
       assert (open_frames != 2'd3);
+      assert (start_hold_reg == u_arb.start_held_reg);
+      assert (!(open_frames != 2'd0 && u_arb.wait_reg > grant_age));
+      assert (grant_age <= stand_age);
       assert (!(open_frames != 2'd0 && starve_count > u_arb.back_new_reg));
       assert (!(open_frames == 2'd2 && starve_count > u_arb.back_old_reg));
       assert (stand_age <= HOLD_BOUND);
@@ -329,8 +318,10 @@ module tx_arb #(
     if (!rst && !first) begin
       cover (starve_count == 5'd20 && fs_valid);
       cover (fs_end_valid && fs_end_cut && !fs_end_sent && starve_count != 0);
+      cover (fs_end_valid && fs_end_cut && fs_end_sent && open_frames == 2'd1);
       cover (open_frames == 2'd0 && stand_wait >= starve_count + 5'd3);
-      cover (withdrawal && open_frames == 2'd2);
+      cover (frame_cut && open_frames == 2'd2);
+      cover (fast_offer && !fs_cuttable);
     end
   end
 `else
