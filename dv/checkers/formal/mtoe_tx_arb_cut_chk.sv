@@ -2,39 +2,24 @@
 `include "mtoe_defs.vh"
 
 module mtoe_tx_arb_cut_chk #(
-    parameter SESSIONS  = `MTOE_SESSIONS,
-    parameter SESSION_W = 5,
-    parameter WAIT_W    = 10
+    parameter WAIT_W = 10
 ) (
-    input logic                              clk,
-    input logic                              rst,
-    input logic                              ord_req,
-    input logic                              fs_valid,
-    input logic                              fs_ready,
-    input logic [             SESSION_W-1:0] fs_session,
-    input logic [           `MTOE_STX_W-1:0] fs_kind,
-    input logic                              fs_cuttable,
-    input logic                              fs_end_valid,
-    input logic [             SESSION_W-1:0] fs_end_session,
-    input logic [           `MTOE_STX_W-1:0] fs_end_kind,
-    input logic                              fs_end_cut,
-    input logic                              fs_end_sent,
-    input logic                              arb_hold,
-    input logic [                WAIT_W-1:0] wait_count,
-    input logic                              waiting,
-    input logic [SESSIONS*`MTOE_STATE_W-1:0] tcp_state,
-    input logic                              rr_req_valid,
-    input logic                              rr_req_ready,
-    input logic [             SESSION_W-1:0] rr_req_session,
-    input logic                              rr_desc_valid,
-    input logic                              rr_desc_found
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   ord_req,
+    input logic                   fs_valid,
+    input logic                   fs_ready,
+    input logic [`MTOE_STX_W-1:0] fs_kind,
+    input logic                   fs_cuttable,
+    input logic                   fs_end_valid,
+    input logic [`MTOE_STX_W-1:0] fs_end_kind,
+    input logic                   fs_end_cut,
+    input logic                   arb_hold,
+    input logic [     WAIT_W-1:0] wait_count,
+    input logic                   waiting
 );
 
   localparam int HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
-
-  function automatic logic is_rtx(input logic [`MTOE_STX_W-1:0] kind);
-    return (kind == `MTOE_STX_RTX_FAST) || (kind == `MTOE_STX_RTX_RTO);
-  endfunction
 
   // Cycles a request has waited without a grant
   int starve_count;
@@ -129,33 +114,52 @@ module mtoe_tx_arb_cut_chk #(
       restored_wait
   ));
 
+  // Once every frame has ended, a wait since the last frame sent whole past
+  // the limit holds orders and allows no cut
+  a_hold_after_cut :
+  assert property (@(posedge clk) disable iff (rst)
+      open_cycle.size() == 0 && stand_wait == HOLD_BOUND |->
+      arb_hold && !(fs_valid && fs_cuttable));
+
+  // Start hold, from an order's frame end while arb_hold stays high
+  wire  order_end = fs_end_valid && fs_end_kind == `MTOE_STX_ORDER;
+  logic start_hold_reg;
+  always_ff @(posedge clk) begin
+    if (rst) start_hold_reg <= 1'b0;
+    else start_hold_reg <= order_end || (start_hold_reg && arb_hold);
+  end
+  wire start_hold = (order_end || start_hold_reg) && arb_hold;
+  wire fast_offer = fs_valid && fs_kind == `MTOE_STX_RTX_FAST;
+
+  // Frames that end a hold are offered not cuttable, and no others
+  a_fast_hold_whole :
+  assert property (@(posedge clk) disable iff (rst) fast_offer && start_hold |-> !fs_cuttable);
+  a_whole_ends_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      fs_valid && !fs_cuttable |->
+      (arb_hold && grant_age == HOLD_BOUND) || (fast_offer && start_hold));
+
+  // A hold raised by a wait put back after a cut or withdrawal
+  c_hold_put_back :
+  cover property (@(posedge clk) disable iff (rst)
+      fs_valid && !fs_cuttable && !fast_offer && starve_count != HOLD_BOUND);
+
 endmodule
 
 bind mtoe_tx_arb mtoe_tx_arb_cut_chk #(
-    .SESSIONS (SESSIONS),
-    .SESSION_W(SESSION_W),
-    .WAIT_W   (WAIT_W)
+    .WAIT_W(WAIT_W)
 ) u_tx_arb_cut_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .ord_req       (ord_req),
-    .fs_valid      (fs_valid),
-    .fs_ready      (fs_ready),
-    .fs_session    (fs_session),
-    .fs_kind       (fs_kind),
-    .fs_cuttable   (fs_cuttable),
-    .fs_end_valid  (fs_end_valid),
-    .fs_end_session(fs_end_session),
-    .fs_end_kind   (fs_end_kind),
-    .fs_end_cut    (fs_end_cut),
-    .fs_end_sent   (fs_end_sent),
-    .arb_hold      (arb_hold),
-    .wait_count    (wait_reg),
-    .waiting       (waiting),
-    .tcp_state     (tcp_state),
-    .rr_req_valid  (rr_req_valid),
-    .rr_req_ready  (rr_req_ready),
-    .rr_req_session(rr_req_session),
-    .rr_desc_valid (rr_desc_valid),
-    .rr_desc_found (rr_desc_found)
+    .clk         (clk),
+    .rst         (rst),
+    .ord_req     (ord_req),
+    .fs_valid    (fs_valid),
+    .fs_ready    (fs_ready),
+    .fs_kind     (fs_kind),
+    .fs_cuttable (fs_cuttable),
+    .fs_end_valid(fs_end_valid),
+    .fs_end_kind (fs_end_kind),
+    .fs_end_cut  (fs_end_cut),
+    .arb_hold    (arb_hold),
+    .wait_count  (wait_reg),
+    .waiting     (waiting)
 );
