@@ -347,7 +347,12 @@ the count it would have had, so repeated cuts cannot keep a request
 waiting past the limit. Fast retransmissions hold order starts on their
 own, so like orders they neither count as waiting nor restart the wait.
 Otherwise a run of them on other sessions could cut one RTO retransmission
-on every attempt and keep restarting its wait.
+on every attempt and keep restarting its wait. A hold served by an RTO
+retransmission while a control frame waits sets a turn bit, and the next
+hold then offers the control candidate ahead of any RTO retransmission.
+Without it, RTO retransmissions that come faster than one per hold would
+take every hold, and the control frame granted between two orders is cut
+every time.
 
 Control requests are per-session flags, so many ACK requests merge into
 one frame carrying the RCV.NXT current at send time. Duplicate ACKs are

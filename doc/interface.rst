@@ -266,7 +266,8 @@ The arbiter grants frames in this class order: an order, a fast
 retransmission, an RTO retransmission, then control segments round-robin
 across sessions. From the cycle a retransmission is requested until it is
 granted, no frame of a lower class is granted, also while its segment is
-still being read from the buffer. The buffer reads one segment at a time
+still being read from the buffer, except at a hold that is the control
+class's turn (see Readiness). The buffer reads one segment at a time
 and holds it until its frame ends, so a fast retransmission requested
 while another session's RTO retransmission is on the wire cuts that frame
 before its own segment is read. Its beat 0 then follows the cut beat
@@ -494,10 +495,15 @@ a stream of short orders still raises the hold, and a run of fast
 retransmissions that cut one RTO retransmission again and again cannot
 keep it from the limit. When several requests are waiting behind a
 continuous stream of orders they are served one frame per hold, in class
-order, and repeated cuts or withdrawals cannot hold a request back past
-the limit. This is the intended rule rather than a wait per request,
-because every hold costs the strategy a frame slot, and one frame per hold
-keeps the order latency bounded while every request is still served.
+order, except that a hold served by an RTO retransmission while a control
+frame waits makes the next hold the control class's turn. That hold goes
+to a control frame ahead of any RTO retransmission (a fast retransmission
+still comes first), so RTO retransmissions that come faster than one per
+hold cannot keep a control frame, such as an owed RST, back for good.
+Repeated cuts or withdrawals cannot hold a request back past the limit.
+This is the intended rule rather than a wait per request, because every
+hold costs the strategy a frame slot, and one frame per hold keeps the
+order latency bounded while every request is still served.
 
 A frame ends a hold when it is granted while the wait is past 256 cycles,
 or when it is a fast retransmission granted while order starts are held

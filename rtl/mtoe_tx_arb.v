@@ -316,7 +316,21 @@ module mtoe_tx_arb #(
   wire fast_now = rtx_valid && (rtx_kind == `MTOE_RTX_FAST);
   wire rto_now = rtx_valid && (rtx_kind == `MTOE_RTX_RTO);
   wire rtx_wait = (|fast_pend_reg) || (|rto_pend_reg) || fast_now || rto_now;
-  wire ctl_offer = cand_valid_reg && (c_kind != `MTOE_CTL_NONE) && !rtx_wait;
+
+  // Starvation guard
+  reg [WAIT_W-1:0] wait_reg;
+  wire starved = (wait_reg > STARVE_LIMIT);
+
+  // A hold served by an RTO retransmission while a control frame waits gives
+  // the next hold to the control frame, ahead of any RTO retransmission.
+  // Otherwise RTO retransmissions that come faster than one per hold would
+  // keep an owed RST back for good, now that the control frame granted
+  // between two orders is cut every time.
+  reg ctl_turn_reg;
+  wire ctl_cand = cand_valid_reg && (c_kind != `MTOE_CTL_NONE);
+  wire ctl_waiting = cand_valid_reg || (|elig);
+  wire ctl_first = starved && ctl_turn_reg && ctl_cand && !(|fast_pend_reg) && !fast_now;
+  wire ctl_offer = ctl_cand && (!rtx_wait || ctl_first);
 
   // Buffer reader
   reg [RD_W-1:0] rd_state_reg;
@@ -384,7 +398,7 @@ module mtoe_tx_arb #(
   // Offer of the held descriptor, the same as holding && !rd_release with a
   // FAST or RTO behind it. SND.UNA arrives last, so stale enters last.
   wire rtx_ready = holding && !closed_rs && (want_fast || (want_rto && !other_fast));
-  wire rtx_offer = rtx_ready && !stale;
+  wire rtx_offer = rtx_ready && !stale && !ctl_first;
 
   wire [SESSIONS-1:0] fast_pick_bits = fast_pend_reg & ~run_bits;
   wire [SESSIONS-1:0] rto_pick_bits = rto_pend_reg & ~run_bits;
@@ -401,10 +415,6 @@ module mtoe_tx_arb #(
 
   wire [`MTOE_SEQ_W-1:0] una_start = tcp_snd_una[next_rd_session*`MTOE_SEQ_W+:`MTOE_SEQ_W];
 
-  // Starvation guard
-  reg [WAIT_W-1:0] wait_reg;
-  wire starved = (wait_reg > STARVE_LIMIT);
-
   // The controller holds order start from an order's frame end while
   // arb_hold stays high, and releases it as soon as the held request is
   // granted. The frame granted then must not be cut, or the next start takes
@@ -420,6 +430,7 @@ module mtoe_tx_arb #(
       start_held_reg <= order_end || (start_held_reg && arb_hold);
     end
   end
+
 
   // Offer to the frame engine
   assign fs_valid = !rst && !ord_req && (rtx_offer || ctl_offer);
@@ -457,6 +468,17 @@ module mtoe_tx_arb #(
   wire grant = fs_valid && fs_ready;
   wire rtx_grant = grant && rtx_offer;
   assign ctl_grant = grant && !rtx_offer;
+
+  // Control turn at a hold
+  always @(posedge clk) begin
+    if (rst) begin
+      ctl_turn_reg <= 1'b0;
+    end else if (!ctl_waiting) begin
+      ctl_turn_reg <= 1'b0;
+    end else if (grant && starved && !(rtx_offer && want_fast)) begin
+      ctl_turn_reg <= rtx_offer;
+    end
+  end
 
   assign rr_req_valid = (rd_state_reg == RD_REQ);
   assign rr_req_session = rd_session_reg;

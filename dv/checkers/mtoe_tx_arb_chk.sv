@@ -380,10 +380,25 @@ module mtoe_tx_arb_chk #(
     end
   end
 
-  // No control frame is granted while an RTO waits
+  // No control frame is granted while an RTO waits, except at a hold after
+  // one that an RTO retransmission served, before a control frame has had a
+  // hold
+  logic rto_hold_served;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rto_hold_served <= 1'b0;
+    end else if (frame_grant && fs_kind == `MTOE_STX_RTX_RTO && past_limit) begin
+      rto_hold_served <= 1'b1;
+    end else if (frame_grant && !is_rtx(fs_kind) && past_limit) begin
+      rto_hold_served <= 1'b0;
+    end
+  end
+
   wire rto_now = rtx_valid && rtx_kind == `MTOE_RTX_RTO && !closed[rtx_session];
   a_rto_before_control :
-  assert property (frame_grant && ((rto_owed & ~closed) != '0 || rto_now) |-> is_rtx(fs_kind));
+  assert property (frame_grant && ((rto_owed & ~closed) != '0 || rto_now) && !is_rtx(
+      fs_kind
+  ) |-> past_limit && rto_hold_served);
 
   // A PREFETCH that gives way to another session's request is queued
   a_pref_queued :

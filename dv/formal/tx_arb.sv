@@ -223,10 +223,12 @@ module tx_arb #(
   localparam WAIT_W = 10;
   localparam [WAIT_W-1:0] HOLD_BOUND = `MTOE_STARVE_LIMIT + 1;
 
-  // Frames end in grant order, one end per grant, and at most two are open
-  wire grant = fs_valid && fs_ready;
-  wire frame_end = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER;
-  wire frame_cut = fs_end_valid && fs_end_cut;
+  // Counted frames end in grant order, one end per grant, and at most two
+  // are open. Fast retransmissions, like orders, are not counted.
+  wire grant = fs_valid && fs_ready && fs_kind != `MTOE_STX_RTX_FAST;
+  wire frame_end = fs_end_valid && fs_end_kind != `MTOE_STX_ORDER &&
+      fs_end_kind != `MTOE_STX_RTX_FAST;
+  wire frame_cut = frame_end && fs_end_cut;
   reg [1:0] open_frames;
   always @(posedge clk) begin
     if (rst) open_frames <= 2'd0;
