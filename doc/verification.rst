@@ -1633,30 +1633,33 @@ units run with 2 sessions (``SESSION_W`` 1), and the buffer with 8 pages
      - Engine and depth
    * - ``tx_arb_cut``
      - ``mtoe_tx_arb`` never offers an order and never offers a frame
-       beside ``ord_req``. A frame whose previous attempt (same session and
-       class, seen on ``fs_end_*``) was cut on the wire is offered with
-       ``fs_cuttable`` low. A withdrawal (cut, not sent) does not count as
-       a cut, and the cut is forgotten with its request (the session
-       closes or opens again, or a buffer read finds nothing to resend).
-       A RST granted while CLOSED that ends after the session opened
-       again counts as no cut.
-     - The frame engine cuts or withdraws only a frame that was granted
-       cuttable.
+       beside ``ord_req``. A fast retransmission offered under the start
+       hold (from an order's frame end while ``arb_hold`` stays high) has
+       ``fs_cuttable`` low.
+     - Frames other than orders end in grant order with their own session
+       and kind, at most two are open, and only a frame granted cuttable
+       ends cut. Orders are never cut.
      - abc pdr, unbounded
    * - ``tx_arb_hold``
      - Once a request has waited ``MTOE_STARVE_LIMIT`` + 1 cycles since the
-       last grant, ``arb_hold`` is high and no offer is cuttable. Whenever
-       every granted frame has ended, the unit's wait lies between two
-       counts from the last grant that was not withdrawn, one restarted
-       whenever nothing waits and one never restarted, so a withdrawal
-       gives back exactly the wait it took. Helper assertions tie the
-       wrapper's counts to the unit's wait and to the count it keeps for
-       each open frame, which makes the property inductive.
-     - A withdrawal ends one to three cycles after the latest grant.
-       Frames end in grant order, one end per grant, with at most two
-       open. A free input chooses at each grant whether the frame will be
-       withdrawn, and its end must agree.
-     - smtbmc yices, k-induction, unbounded (induction depth 8)
+       last counted grant (a control frame or RTO retransmission),
+       ``arb_hold`` is high and no offer is cuttable. Whenever every
+       counted frame has ended, the unit's wait lies between two counts
+       from the grant of the last one sent whole, one restarted whenever
+       nothing waits and one never restarted, so a cut or withdrawal gives
+       back exactly the wait it took, and a fast retransmission restarts
+       nothing. Once the first count passes the limit, the hold is up and
+       no offer is cuttable. A frame is offered with ``fs_cuttable`` low
+       only while ``arb_hold`` is high and no counted frame has been
+       granted for more than the limit (not counting frames that ended cut
+       or withdrawn), or when it is a fast retransmission under the start
+       hold. Helper assertions tie the wrapper's counts to the unit's wait
+       and to the count it keeps for each open frame, which makes the
+       property inductive.
+     - Counted frames end in grant order, one end per grant, with at most
+       two open. A free input chooses at each counted grant whether the
+       frame will end cut (withdrawn included), and its end must agree.
+     - smtbmc yices, k-induction, unbounded (induction depth 12)
    * - ``tx_spec_result``
      - ``mtoe_tx_spec`` gives a result only for an accepted start and
        takes no start while a result is owed. An order whose first
@@ -1854,9 +1857,10 @@ bound to the same module, so it runs in Verilator at full size:
 ``mtoe_rtx_buf_pages_chk`` (page conservation and the free slot at a
 capture), ``mtoe_tx_spec_result_chk``,
 ``mtoe_tx_arb_cut_chk`` (which learns whether a frame stands only at its
-end, so it checks the lower bound of the wait once every frame has ended,
-and also that a withdrawal of the only open frame gives back exactly the
-wait it took), ``mtoe_rx_tcp_forward_chk`` (every session) and
+end, so it checks the lower bound of the wait and the hold it raises once
+every frame has ended, that a cut or withdrawal of the only open frame
+gives back exactly the wait it took, and which frames are offered not
+cuttable), ``mtoe_rx_tcp_forward_chk`` (every session) and
 ``mtoe_rx_deliver_order_chk``. The last one also covers frames that the
 parser drops after delivery has started, whose segments end bad without an
 event. The FIFO and verdict assertions of the delivery proofs are
@@ -1865,11 +1869,12 @@ event. The FIFO and verdict assertions of the delivery proofs are
 load them.
 
 To check that the proofs can fail, each was run once against a copy of
-its unit with a one-line fault, and each failed: the control-frame cut-once
-flag ignored in ``fs_cuttable``, ``arb_hold`` without its starvation term
-(an induction failure, because the limit lies past the base-case depth)
-and the wait given back one cycle short after a withdrawal (a
-counterexample at step 7) in ``mtoe_tx_arb``, the abort strobe never taken,
+its unit with a one-line fault, and each failed: in ``mtoe_tx_arb`` the
+wait given back only after a withdrawal and not after a cut (a
+counterexample at step 6), a fast retransmission's grant counted as a
+restart of the wait (step 7), and ``fs_cuttable`` without its starvation
+term (an induction failure, because the limit lies past the base-case
+depth), all in ``tx_arb_hold``, the abort strobe never taken,
 and the result never marked reported in ``mtoe_tx_spec``, forwarding switched off in
 ``mtoe_rx_tcp``, the splice leaving the used count unchanged in the buffer
 list (caught at step 23, so only in a run deeper than the CI bound), and
@@ -1882,7 +1887,7 @@ through the other term, so those two are equivalent to the design.
 
 The wait and open-frame assertions of ``mtoe_tx_arb_cut_chk`` were each
 run once in ``dv/unit/tx_fair`` against a copy with a one-line fault, and
-each fired: ``a_wait_withdrawal`` with the wait given back one cycle short,
+each fired: ``a_wait_put_back`` with the wait given back one cycle short,
 ``a_wait_since_grant`` with a grant that does not restart the wait,
 ``a_wait_stands`` with the wait not counting in order-start cycles,
 ``a_frames_open`` with the frame engine reporting no end for a withdrawn
