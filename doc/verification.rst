@@ -342,11 +342,11 @@ builds and runs ``dv/unit/NAME``, for example::
 
 A known failure stays in the list as ``fail``, and the same test has a
 line in the known issues. A ``fail`` row also gives, in double quotes, the
-errors that its run is expected to report, and an indented line of quoted
-texts carries on the row above::
+errors that its run is expected to report (an indented line of quoted
+texts carries on the row above)::
 
-    fast_two_sessions  1  fail  "session 0 fast retransmission 22 cycles after its third duplicate ACK, bound 16"
-                                "target fast_retransmit_cycles missed"
+    rx_latency_held    1  fail  "no event of session 0 was held back, so the held case was not reached"
+    fast_interleaved   1  fail  "target fast_retransmit_cycles missed"
 
 Each quoted text is looked for in the error lines of the run's log (the
 testbench's ``ERROR`` lines, checker ``%Error`` lines, an abort or
