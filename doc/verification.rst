@@ -433,8 +433,9 @@ the testbench still fails it on the simulator's error count.
        second, and after an RTO retransmission of session 1 in that
        place. Each fast retransmission of session 0 is held to the
        16-cycle figure. A PREFETCH that gave way to a retransmission is
-       read again, so the third case must meet it. The second case misses
-       it and is listed as a known failure.
+       read again, so the third case must meet it, and so must the second,
+       because session 0's PREFETCH is kept. ``fast_interleaved`` runs the
+       order in which session 1 reaches its third duplicate ACK first.
    * - ``fast_cuts_rto``
      - At 10 Gb/s, session 0 gets its third duplicate ACK while session
        1's RTO retransmission of 1,024 bytes has 8 to 12 beats on the wire.
