@@ -371,6 +371,10 @@ module mtoe_tx_arb #(
   wire other_fast = (|(fast_pend_reg & ~rd_onehot_reg & ~run_bits)) ||
       (fast_now && (rtx_session != rs) && !fast_now_run);
   wire other_rto = |(rto_pend_reg & ~rd_onehot_reg & ~run_bits);
+  // A FAST of a session whose last retransmission frame is still open waits
+  // for that frame to end before it can be read, and keeps RTO frames back
+  // meanwhile without taking the held descriptor away
+  wire fast_run = (|(fast_pend_reg & run_bits)) || (fast_now && fast_now_run);
   wire closed_rs = |(closed & rd_onehot_reg);
 
   // The held descriptor's SND.UNA has its own select on the one-hot session,
@@ -397,7 +401,7 @@ module mtoe_tx_arb #(
 
   // Offer of the held descriptor, the same as holding && !rd_release with a
   // FAST or RTO behind it. SND.UNA arrives last, so stale enters last.
-  wire rtx_ready = holding && !closed_rs && (want_fast || (want_rto && !other_fast));
+  wire rtx_ready = holding && !closed_rs && (want_fast || (want_rto && !other_fast && !fast_run));
   wire rtx_offer = rtx_ready && !stale && !ctl_first;
 
   wire [SESSIONS-1:0] fast_pick_bits = fast_pend_reg & ~run_bits;
