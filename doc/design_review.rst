@@ -34,7 +34,8 @@ Rows DR-67 to DR-76 come from a review, worked from the documents alone,
 of the change that stores parameter writes in register files, keeps a
 held PREFETCH, adds ``fs_abort`` and gives overlay entries back per beat.
 Rows DR-77 to DR-85 come from the same kind of review of the change that
-lets a frame be cut on every attempt, which closed DR-68 and DR-69.
+lets a frame be cut on every attempt, which closed DR-68 and DR-69. Rows
+DR-86 and DR-87 were found by the testbenches of that change.
 Rows of severity none were checked and are not faults.
 
 Tests are top-level tests of ``mtoe_tb`` (``doc/verification.rst``) unless
@@ -1008,3 +1009,27 @@ fail, and does.
      - ``rr_done`` also follows a withdrawn retransmission frame, as the
        frame engine already did, and the interface says so.
      - ``recut_starve_bound``
+   * - DR-86
+     - RTO requests of sessions 0 to 3 come every 150 to 228 cycles behind
+       aborted orders started 1 to 5 cycles apart, and CLOSED session 5
+       owes a RST. Every hold went to an RTO retransmission by class
+       order, and the RST granted between two orders was cut every time,
+       so it never left. The removed rule had sent it whole on its second
+       attempt.
+     - high
+     - A hold served by an RTO retransmission while a control frame waits
+       makes the next hold the control class's turn, so the control frame
+       goes ahead of any RTO retransmission there (a fast retransmission
+       still comes first).
+     - ``dv/unit/tx_ctrl`` (``held_write_bound``), assertion
+       ``a_rto_before_control``
+   * - DR-87
+     - Session 5's fast retransmission is on the wire when its peer's next
+       duplicate ACKs ask for another. That FAST cannot be read before the
+       frame ends, and the RTO offer did not count it, so session 1's held
+       RTO retransmission was granted ahead of it, against the class order.
+     - medium
+     - A FAST of a session with an open retransmission frame keeps RTO
+       frames back without taking the held descriptor away. Once that
+       frame ends, the FAST takes the reader as any other does.
+     - ``owed_rst_write_paced`` (seed 2), assertion ``a_fast_before_lower``
