@@ -59,7 +59,7 @@ Targets not yet met or not measured
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
 * Layout at the product size is not complete. With the boundary budgets
-  of ``syn/constraint.sdc``, ten units are routed at full size
+  of ``syn/constraint.sdc``, eleven units are routed at full size
   with no DRC violation and no negative setup or hold slack at WC and BC
   (the README's layout table). The other units, each with its
   furthest stage and best figure:
@@ -85,15 +85,6 @@ Targets not yet met or not measured
          fields miss their default share by 61 to 115 ps, and the path
          from ``sev_valid`` to ``hev_ready`` (19 cells) by 31 ps. The path
          from ``ts_now`` into the challenge-ACK budget now has +788 ps.
-     * - ``mtoe_tx_frame``, full, 15 %
-       - global routing
-       - After global routing WC setup +47.5 ps (``ord_type`` to
-         ``tr_slot``), BC setup +304 ps, WC hold +2.0 ps and BC hold
-         -30.9 ps, into the write data and read address of the IP
-         identification register file. The detailed router was stopped by
-         the kernel at 10.7 GB in its first pass, while three other
-         routes ran. The BC hold into the register file needs a hold
-         margin in ``syn/config.mk``, as ``mtoe_timers`` has.
      * - ``mtoe_tx_spec``, small, 30 %
        - routed
        - Every net routed with no DRC violation, hold met (+6.6 ps WC,
@@ -102,8 +93,9 @@ Targets not yet met or not measured
          cells). The requirements allow the reduced size for this unit,
          which is past 40,000 cells. Moving the arrival of
          ``ord_session`` later by about 20 ps, out of the share of
-         ``mtoe_tx_frame``, is the next step, once that unit has a routed
-         figure to give it from. At full size and 30 % the unit reached
+         ``mtoe_tx_frame``, is the next step. Whether that unit, now
+         routed with +3.4 ps of WC setup, can give up that much on its
+         ``ord_session`` paths has not been checked. At full size and 30 % the unit reached
          clock-tree synthesis, whose hold repair stood at -271 ps (4,566
          endpoints, the worst in the staging's overlay and beat registers)
          when the run was stopped to free memory. At 40 % its detailed
@@ -124,7 +116,7 @@ Targets not yet met or not measured
          free memory, so its clock tree has not been built.
 
   This machine holds about two detailed routes at a time. The router
-  needed 7 to 8 GB for units of about 20,000 cells, more than 10.7 GB for
+  needed 7 to 8 GB for units of about 20,000 cells, 14 GB for
   ``mtoe_tx_frame`` and 17.8 GB for ``mtoe_tx_spec`` at full size and
   40 %.
 

@@ -178,7 +178,7 @@ layout table below says otherwise.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0. At the ports, for duplicate ACKs arriving at up to the 10 Gb/s line rate, 10 to 11 cycles from the last beat of the third, 22 to 23 for a second session in recovery that needs a read of its own, and 11 to 15 when it must first cut another session's RTO retransmission, also one that was cut before; faster arrival gives up to 15 and 16 (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_arrival`, `fast_two_sessions`, `fast_interleaved`, `fast_cuts_rto`, `recut_order_fast` |
 | Clock, before placement | 333 MHz on ASAP7 | +721 ps setup slack at WC, +1,449 ps at BC (254,122 cells, 30,580 flops, 62 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met at full size by 10 of the 14 units on the current RTL (table below); `mtoe_rx_tcp` misses WC setup by 294 ps after global routing, on outputs that come from its flops through its own deep clock tree, `mtoe_tx_frame` met setup after global routing with BC hold 30.9 ps short and did not finish detailed routing, `mtoe_tx_spec`, laid out at the reduced size that the requirements allow past 40,000 cells, is routed with WC setup 6.7 ps short on the start cycle, and `mtoe_rtx_buf` has not been placed with its new clock-tree settings (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met at full size by 11 of the 14 units on the current RTL (table below); `mtoe_rx_tcp` misses WC setup by 294 ps after global routing, on outputs that come from its flops through its own deep clock tree, `mtoe_tx_spec`, laid out at the reduced size that the requirements allow past 40,000 cells, is routed with WC setup 6.7 ps short on the start cycle, and `mtoe_rtx_buf` has not been placed with its new clock-tree settings (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.5 % of lines, 98.8 % of branches, 99 of 99 cover points | `make coverage` |
@@ -232,13 +232,14 @@ current RTL of its unit.
 | `mtoe_stats` | full | 3,679 | 1 | +592 / +964 ps | +7.5 / +5.2 ps | 0 | 0 |
 | `mtoe_timers` | full | 19,606 | 8 | +220 / +685 ps | +62.1 / +7.9 ps | 0 | 0 |
 | `mtoe_tx_arb` | full | 11,848 | 1 | +58.1 / +146 ps | +31.4 / +13.6 ps | 0 | 0 |
+| `mtoe_tx_frame` | full | 18,925 | 1 | +3.4 / +310 ps | +91.9 / +30.3 ps | 0 | 0 |
 | `mtoe_tx_tmpl` | full | 3,564 | 10 | +4.8 / +315 ps | +72.0 / +3.3 ps | 0 | 0 |
 | `mtoe_tx_spec` | small | 28,827 | 1 | -6.7 / +281 ps | +6.6 / +3.1 ps | 0 | 0 |
 
 Cells are counted after synthesis, before the flow's buffering.
 `mtoe_tx_spec`, laid out at the reduced size that the requirements allow
 past 40,000 cells, misses WC setup by 6.7 ps on the start cycle.
-`mtoe_rx_tcp`, `mtoe_tx_frame` and `mtoe_rtx_buf` have no routed row.
+`mtoe_rx_tcp` and `mtoe_rtx_buf` have no routed row.
 Their furthest stage and best figures are in
 `doc/known_issues.rst`, which also gives the assumption about the clock
 that the budgets make and why `mtoe_rx_tcp` misses by it.
