@@ -1,8 +1,23 @@
 // Shared steps of the top-level tests
 #pragma once
 
+#include <set>
+
 #include "../bench.h"
 #include "../registers.h"
+
+// Drops the first copy of each listed SEQ on its way to the peer
+struct LossPlan {
+  std::set<uint32_t> drop;
+  std::set<uint32_t> dropped;
+  Peer::Action operator()(int, Frame& f) {
+    if (!f.payload.empty() && drop.count(f.seq) && !dropped.count(f.seq)) {
+      dropped.insert(f.seq);
+      return Peer::kDrop;
+    }
+    return Peer::kPass;
+  }
+};
 
 inline Bytes random_bytes(Bench& bench, size_t n) {
   Bytes b(n);

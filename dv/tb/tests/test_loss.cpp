@@ -5,19 +5,6 @@
 
 using namespace model;
 
-// Drops the first copy of each listed SEQ on its way to the peer
-struct LossPlan {
-  std::set<uint32_t> drop;
-  std::set<uint32_t> dropped;
-  Peer::Action operator()(int, Frame& f) {
-    if (!f.payload.empty() && drop.count(f.seq) && !dropped.count(f.seq)) {
-      dropped.insert(f.seq);
-      return Peer::kDrop;
-    }
-    return Peer::kPass;
-  }
-};
-
 // The given sessions established, each with one ACK in so that its window is settled and the
 // first duplicate ACK counts, and the first copies of listed SEQs dropped on the way to the peer
 static std::shared_ptr<LossPlan> start_sessions(Bench& bench, std::initializer_list<int> sessions,

@@ -14,19 +14,6 @@ const int64_t kRequestLatency = 24;
 // Cycles the MAC model needs for a frame of `bytes`, worst pacing phase
 int64_t frame_cycles(size_t bytes) { return (int64_t)(((bytes + 7) / 8) * 32 + 14) / 15 + 1; }
 
-// Drops the first copy of each listed SEQ on its way to the peer
-struct Losses {
-  std::set<uint32_t> drop;
-  std::set<uint32_t> dropped;
-  Peer::Action operator()(int, Frame& f) {
-    if (!f.payload.empty() && drop.count(f.seq) && !dropped.count(f.seq)) {
-      dropped.insert(f.seq);
-      return Peer::kDrop;
-    }
-    return Peer::kPass;
-  }
-};
-
 // Every frame on the MAC transmit port, whole or cut. The session is the last byte of the
 // peer MAC that default_setup gives it, so a cut frame of two beats is still placed.
 struct Wire {
@@ -77,7 +64,7 @@ bool in_flight(Bench& bench, int s, int beats, uint64_t after) {
 
 // Sessions A, B and C without timestamps. B's type 0 is 1,024 bytes, A's and C's 16 bytes, and
 // the RTO is fixed at 1,500 cycles.
-std::shared_ptr<Losses> bring_up_three(Bench& bench, int phase) {
+std::shared_ptr<LossPlan> bring_up_three(Bench& bench, int phase) {
   bench.tick_cycles = 1;
   bench.rto_min = bench.rto_init = bench.rto_max = 1500;
   bench.retry_limit = 50;
@@ -93,7 +80,7 @@ std::shared_ptr<Losses> bring_up_three(Bench& bench, int phase) {
   // One ACK settles SND.WND, because the SYN-ACK window is not scaled
   for (int s : {kA, kB, kC}) bench.peer.send_ack(s);
   bench.settle(50);
-  auto losses = std::make_shared<Losses>();
+  auto losses = std::make_shared<LossPlan>();
   bench.peer.engine_filter = [losses](int s, Frame& f) { return (*losses)(s, f); };
   return losses;
 }
@@ -105,7 +92,7 @@ void expect_loss_warnings(Bench& bench) {
 }
 
 // B's order is lost, which arms its RTO. Returns the cycle of its commit.
-uint64_t lose_b(Bench& bench, Losses& losses, uint32_t* lost, int type = 0) {
+uint64_t lose_b(Bench& bench, LossPlan& losses, uint32_t* lost, int type = 0) {
   *lost = bench.model.sessions[kB].snd_nxt;
   losses.drop.insert(*lost);
   const Bench::PendingOrder& o = run_order(bench, make_order(bench, kB, type, 4), 5);
@@ -116,7 +103,7 @@ uint64_t lose_b(Bench& bench, Losses& losses, uint32_t* lost, int type = 0) {
 // A sends three 16-byte orders, the peer gets only the first and acknowledges it. The peer then
 // stops acknowledging A, so the partial ACK after the fast retransmission cannot start a second
 // one in the middle of a case. Returns the SEQ that the fast retransmission resends.
-uint32_t lose_a(Bench& bench, Losses& losses) {
+uint32_t lose_a(Bench& bench, LossPlan& losses) {
   uint32_t first = bench.model.sessions[kA].snd_nxt;
   losses.drop.insert(first + 16);
   losses.drop.insert(first + 32);
@@ -228,7 +215,7 @@ static void recut_fast_order(Bench& bench) {
     char context[96];
     snprintf(context, sizeof context, "round %d, phase %d, %d then %d beats", round, phase, trigger, beats);
     bench.context = context;
-    std::shared_ptr<Losses> losses = bring_up_three(bench, phase);
+    std::shared_ptr<LossPlan> losses = bring_up_three(bench, phase);
     uint32_t b_lost = 0;
     lose_b(bench, *losses, &b_lost);
     uint32_t a_lost = lose_a(bench, *losses);
@@ -291,7 +278,7 @@ static void recut_order_fast(Bench& bench) {
     char context[96];
     snprintf(context, sizeof context, "round %d, phase %d, %d then %d beats", round, phase, first_beats, trigger);
     bench.context = context;
-    std::shared_ptr<Losses> losses = bring_up_three(bench, phase);
+    std::shared_ptr<LossPlan> losses = bring_up_three(bench, phase);
     uint32_t b_lost = 0;
     lose_b(bench, *losses, &b_lost);
     uint32_t a_lost = lose_a(bench, *losses);
@@ -356,7 +343,7 @@ static void recut_order_order(Bench& bench) {
     char context[96];
     snprintf(context, sizeof context, "round %d, phase %d, %d then %d beats", round, phase, first_beats, beats);
     bench.context = context;
-    std::shared_ptr<Losses> losses = bring_up_three(bench, phase);
+    std::shared_ptr<LossPlan> losses = bring_up_three(bench, phase);
     uint32_t b_lost = 0;
     lose_b(bench, *losses, &b_lost);
     size_t mark = bench.retransmissions.size();
@@ -472,7 +459,7 @@ static void recut_starve_bound(Bench& bench) {
     char context[64];
     snprintf(context, sizeof context, "phase %d", phase);
     bench.context = context;
-    std::shared_ptr<Losses> losses = bring_up_three(bench, phase);
+    std::shared_ptr<LossPlan> losses = bring_up_three(bench, phase);
     uint32_t b_lost = 0;
     uint64_t expiry = lose_b(bench, *losses, &b_lost, 1) + rto_cycles;
     if (bench.cycle + 400 > expiry) {
