@@ -766,6 +766,31 @@ the testbench still fails it on the simulator's error count.
        cycles plus one, the longest gap, start to wire behind a cut, one
        order frame, the grant and three cycles of tolerance. Two pacing
        phases.
+   * - ``hold_turn``
+     - A stream of 16-byte orders on session 0, each started as soon as
+       ``s_start_ready`` allows. Sessions 1 to 3 lose every copy of one
+       segment with the RTO fixed at 200 cycles, so an RTO retransmission
+       waits at every hold. Sessions 4 to 6 each get one out-of-order
+       segment at a different point of the hold cycle. Every whole frame
+       in the stream other than an order must be an RTO retransmission or
+       a duplicate ACK. When a hold went to an RTO retransmission and a
+       duplicate ACK had been requested (its segment in plus 24 cycles)
+       before that hold's grant, the next hold must send a control frame.
+       Each ACK must leave within 606 cycles of its segment, which is two
+       hold intervals of 291 cycles plus the request latency. The
+       interval is the limit plus one, three cycles of tolerance, two to
+       the start, five from a start to beat 0 behind a cut, one order
+       frame (21 cycles), the grant and two cycles to beat 0. Three
+       rounds over the pacing phases.
+   * - ``fast_behind_hold``
+     - Session 1's RTO retransmission of 1,024 bytes ends a hold behind a
+       stream of 16-byte orders on session 0, and session 2's third
+       duplicate ACK enters when 12 to 92 beats of it are on the wire.
+       The RTO frame must be sent whole and the fast retransmission's
+       beat 0 must come after its tlast, with at most one frame between,
+       an order started while the RTO frame was on the wire. The wait
+       from the third duplicate ACK and from the tlast ahead of the fast
+       retransmission are recorded without a target. Six rounds.
    * - ``close_paths``
      - Six sessions. Three reach CLOSE-WAIT on the peer's FIN and are then
        closed by CLOSE (FIN, LAST-ACK, CLOSED on the peer's ACK), by ABORT
