@@ -1528,6 +1528,9 @@ these cases:
   pending and is read again once the reader is free.
 
 One read is in progress at a time, and the arbiter holds one descriptor.
+When several sessions wait, the next read is for the lowest-numbered
+session with a FAST request, else the lowest-numbered one with an RTO
+request, else the waiting PREFETCH.
 A read starts only while at most one retransmission frame is open, and
 never for a session with an open frame or a pinned segment. So the fast
 retransmission of one session is read while another session's RTO

@@ -376,6 +376,16 @@ Weaknesses
   ``s_start_ready`` low for as many frames (about 27 us for 31 sessions at
   10 Gb/s), where Readiness gives one frame per hold. It was found by
   reading the documents, and no test makes such requests.
+* Retransmission reads take the lowest-numbered waiting session first, and
+  there is no round robin among sessions of one class. RTO retransmissions
+  of lower-numbered sessions that come faster than one per hold behind a
+  continuous stream of orders therefore keep a higher-numbered session's
+  RTO retransmission back until they stop. ``hold_turn`` shows it with
+  three sessions whose RTO expires every 200 cycles (``RTO_MAX`` of 200
+  with ``TICK`` of 1): session 3's retransmission left only after the
+  stream ended, about 3,300 cycles later. With the default backoff such a
+  run cannot last, because each session's RTO doubles at every expiry.
+  Fast retransmissions are picked the same way.
 * A segment that starts below RCV.NXT and runs past the right edge of the
   receive window is dropped as SEQ_WINDOW and answered with an ACK,
   because the acceptability test of RFC 9293 section 3.10.7.4 looks only
