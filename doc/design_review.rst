@@ -945,8 +945,7 @@ fail, and does.
      - A frame that ends a hold is cut by nothing. The interface says so
        in all three places, and the known issues give the wait (up to 137
        beats, once per hold).
-     - assertion ``a_uncuttable_whole``; no top-level test measures the
-       wait
+     - ``fast_behind_hold``, assertion ``a_uncuttable_whole``
    * - DR-79
      - Peers of 31 sessions leave fast retransmission requests that
        overlap, each made while the one before waits. ``s_start_ready``
@@ -1021,8 +1020,8 @@ fail, and does.
        makes the next hold the control class's turn, so the control frame
        goes ahead of any RTO retransmission there (a fast retransmission
        still comes first).
-     - ``dv/unit/tx_ctrl`` (``held_write_bound``), assertion
-       ``a_rto_before_control``
+     - ``hold_turn``, ``dv/unit/tx_ctrl`` (``held_write_bound``),
+       assertion ``a_rto_before_control``
    * - DR-87
      - Session 5's fast retransmission is on the wire when its peer's next
        duplicate ACKs ask for another. That FAST cannot be read before the

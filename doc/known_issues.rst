@@ -224,9 +224,11 @@ Targets not yet met or not measured
 * An RTO retransmission or control frame that ends a hold is sent whole
   (``doc/interface.rst``, Readiness), so a fast retransmission requested
   while it is on the wire waits for its ``tlast``, up to 137 beats (about
-  290 cycles at 10 Gb/s) for a retransmission of 1,024 bytes. This is the
-  specified exception to the cut, and it can come at most once per hold.
-  No top-level test measures it.
+  290 cycles at 10 Gb/s) for a retransmission of 1,024 bytes, and for an
+  order started behind it. This is the specified exception to the cut, and
+  it can come at most once per hold. In ``fast_behind_hold`` beat 0 comes
+  88 to 259 cycles after the last beat of the third duplicate ACK, and 3
+  cycles after the tlast of the frame ahead of it.
 * One descriptor is held at a time, so of two sessions whose second
   duplicate ACKs interleave, the one that prefetched first keeps the
   reader. If the other reaches its third duplicate ACK first, its fast

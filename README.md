@@ -127,10 +127,14 @@ testbenches in `dv/unit/NAME`, top-level tests of `mtoe_tb` by name).
   millisecond TSval clock (`timers`, `timers_misc`, `tsval_clock`,
   `dr1_rto_stop`, `dr5_delack_cancel`).
 - Transmit arbiter with the class order, cuts on every attempt but the one
-  that ends a hold, and the fairness hold behind continuous orders, and a
-  fast retransmission read while another session's retransmission is on
-  the wire (`tx_ctrl`, `tx_fair`, `start_behind`, `starve_guard`,
-  `fast_cuts_rto`, `fast_behind_held`, `fast_dupack_mix`).
+  that ends a hold, and the fairness hold behind continuous orders with a
+  control turn after a hold that an RTO retransmission served, and a fast
+  retransmission read while another session's retransmission is on the
+  wire (`tx_ctrl`, `tx_fair`, `start_behind`, `starve_guard`,
+  `fair_hold_many`, `recut_fast_order`, `recut_order_fast`,
+  `recut_order_order`, `recut_ctl_order`, `recut_starve_bound`,
+  `hold_turn`, `fast_behind_hold`, `fast_cuts_rto`, `fast_behind_held`,
+  `fast_dupack_mix`).
 - Active open with MSS, window scale and timestamps, simultaneous open
   with a SYN-ACK carrying the options agreed with the peer's SYN, close
   through TIME-WAIT (restarted by a repeated FIN) and abort, and the
