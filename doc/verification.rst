@@ -2259,10 +2259,9 @@ point by its label with its hit count.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` over the 136 passing rows of the list (14
-unit testbenches and 122 top-level runs, before the two
-``probe_command_order`` rows were added; the three rows expected to fail
-add no data), with the three whole-file exclusions of
+Measured by ``make coverage`` over the 156 passing rows of the list (14
+unit testbenches and 142 top-level runs; the two rows expected to fail add
+no data), with the three whole-file exclusions of
 ``dv/coverage/exclusions.txt`` and no others. Only a passing run adds
 data.
 
@@ -2276,12 +2275,12 @@ data.
      - Counted
    * - Line coverage of ``rtl/``
      - 90 %
-     - 99.4 %
-     - 3,772 of 3,793 lines
+     - 99.5 %
+     - 3,794 of 3,814 lines
    * - Branch coverage of ``rtl/``
      - 90 %
-     - 98.8 %
-     - 1,510 of 1,528 branches
+     - 98.9 %
+     - 1,508 of 1,525 branches
    * - Cover points
      - every point
      - 99 of 99
@@ -2690,8 +2689,8 @@ The figures are from an earlier ``make gate`` run on the ``make synth``
 netlist of 264,897 cells, on the 8-core machine shared with two layout
 runs and a CI run, with JOBS=2. The whole run took about 11 min. The peak
 memory of a step is that of its largest single process. On the netlist
-of the current RTL (254,122 cells) ``make gate`` passes, in about 8 min
-with a layout run beside it.
+of the current RTL (251,650 cells) ``make gate`` passes, in about 8 min
+with a CI run beside it.
 
 To see that our flop model is what makes ``e2e_basic`` pass, the library
 of ``mtoe_timers`` from an earlier run was rebuilt on the shipped SEQ

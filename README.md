@@ -185,7 +185,7 @@ layout table below says otherwise.
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met at full size by 11 of the 14 units on the current RTL (table below); `mtoe_rx_tcp` misses WC setup by 294 ps after global routing, on outputs that come from its flops through its own deep clock tree, `mtoe_tx_spec`, laid out at the reduced size that the requirements allow past 40,000 cells, is routed with WC setup 6.7 ps short on the start cycle, and `mtoe_rtx_buf` has not been placed with its new clock-tree settings (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
-| Coverage | 90 % of lines and of branches, every cover point | 99.5 % of lines, 98.8 % of branches, 99 of 99 cover points | `make coverage` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.5 % of lines, 98.9 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 10 proofs pass, 6 unbounded (delivery status and FIFO room among them, by k-induction) and 4 bounded (buffer ownership depth 32, buffer chains depth 26, delivery order depth 18, delivery status depth 26) | `make formal` |
 | Deeper bounded proofs | none set | delivery order to depth 26, the bytes of a second good segment of one session (45 minutes); delivery status to depth 35, past a third good segment (18 minutes); buffer ownership with the chain assertions to depth 32 (12 minutes, on the buffer RTL before its split into two modules, which is shown equal to it) | `make formal-long` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
