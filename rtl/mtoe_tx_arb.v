@@ -324,7 +324,7 @@ module mtoe_tx_arb #(
   // A hold served by an RTO retransmission while a control frame waits gives
   // the next hold to the control frame, ahead of any RTO retransmission.
   // Otherwise RTO retransmissions that come faster than one per hold would
-  // keep an owed RST back for good, now that the control frame granted
+  // keep an owed RST back for good, because the control frame granted
   // between two orders is cut every time.
   reg ctl_turn_reg;
   wire ctl_cand = cand_valid_reg && (c_kind != `MTOE_CTL_NONE);
@@ -434,7 +434,6 @@ module mtoe_tx_arb #(
       start_held_reg <= order_end || (start_held_reg && arb_hold);
     end
   end
-
 
   // Offer to the frame engine
   assign fs_valid = !rst && !ord_req && (rtx_offer || ctl_offer);
