@@ -2292,10 +2292,10 @@ branches, and ``mtoe_tx_frame.v`` has the most lines missed (7 of 247).
 Run time
 ~~~~~~~~
 
-``.ci/run`` on a clean clone, on this 8-core machine with a layout run
-and ``make synth`` going beside it, took about 30 minutes from the
-package install to the last mutant, with ``PAR=4 JOBS=2``: lint,
-``make test`` (139 rows), elab, ``make coverage`` (every row rebuilt with
+``.ci/run`` on a clean clone, on this 8-core machine with a layout run,
+``make synth`` and ``make gate`` going beside it, took about 28 minutes
+from the package install to the last mutant, with ``PAR=4 JOBS=2``: lint,
+``make test`` (158 rows), elab, ``make coverage`` (every row rebuilt with
 coverage), ``reset-x``, ``make formal`` and ``make mutants`` (30 tree
 copies, four at a time). Nearly all of the time is C++ compilation of the
 Verilator models.
@@ -2520,9 +2520,8 @@ table: M07, whose stuck-enable fault gives the line its own text, and M17,
 which changes only the reset value of a register that every command loads
 in the cycle it is first used. In the latest ``make mutants`` run every named test passed on the
 unchanged copy, and each of the 28 kills came from the testbench's own
-report: 17 ``FAIL`` verdicts with error counts, 3 cycle watchdogs (one
-``rx_deliver`` watchdog and two ``tx_ctrl`` frame time-outs) and 8 failed
-assertions of the bound checkers.
+report: 16 ``FAIL`` verdicts, 2 cycle watchdogs (``rx_deliver`` and
+``conn_mgr``) and 10 failed assertions of the bound checkers.
 
 The arbiter's shortened offer removed the line of M12 (the one SND.UNA
 select that served both the start of a read and the stale check), so that
