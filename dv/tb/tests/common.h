@@ -6,6 +6,12 @@
 #include "../bench.h"
 #include "../registers.h"
 
+// Starvation limit of the fairness hold, in cycles
+const uint64_t kStarveLimit = 256;
+
+// Cycles the MAC model needs for a frame of `bytes` at 10 Gb/s pacing, worst phase
+inline int64_t frame_cycles(size_t bytes) { return (int64_t)(((bytes + 7) / 8) * 32 + 14) / 15 + 1; }
+
 // Drops the first copy of each listed SEQ on its way to the peer
 struct LossPlan {
   std::set<uint32_t> drop;

@@ -3,9 +3,6 @@
 
 using namespace model;
 
-// Cycles the MAC model needs for a frame of `bytes`, worst pacing phase
-static int64_t frame_cycles(size_t bytes) { return (int64_t)(((bytes + 7) / 8) * 32 + 14) / 15 + 1; }
-
 static uint32_t seq_of(const Bytes& b) {
   return (uint32_t)b[38] << 24 | b[39] << 16 | b[40] << 8 | b[41];
 }

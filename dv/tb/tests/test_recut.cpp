@@ -8,11 +8,7 @@ using namespace model;
 namespace {
 
 const int kA = 0, kB = 1, kC = 2;
-const uint64_t kStarveLimit = 256;
 const int64_t kRequestLatency = 24;
-
-// Cycles the MAC model needs for a frame of `bytes`, worst pacing phase
-int64_t frame_cycles(size_t bytes) { return (int64_t)(((bytes + 7) / 8) * 32 + 14) / 15 + 1; }
 
 // Every frame on the MAC transmit port, whole or cut. The session is the last byte of the
 // peer MAC that default_setup gives it, so a cut frame of two beats is still placed.

@@ -5,11 +5,6 @@
 
 using namespace model;
 
-static const uint64_t kStarveLimit = 256;
-
-// Cycles the MAC model needs for a frame of `bytes`, worst pacing phase
-static int64_t frame_cycles(size_t bytes) { return (int64_t)(((bytes + 7) / 8) * 32 + 14) / 15 + 1; }
-
 // One frame on the MAC interface, as the hold checks see it
 struct WireFrame {
   bool order = false;
