@@ -71,8 +71,9 @@ targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
   netlist with OpenSTA at the slow (WC) and fast (BC) corners before
   placement, with each unit's worst path.
 - `make pnr` takes the units listed in `PNR_UNITS` (in `syn/synth.mk`)
-  through the whole layout flow, one at a time, and prints the result
-  table. `make pnr UNIT=rx_lookup SIZE=full` runs one unit, and
+  through the whole layout flow, two at a time with four threads each
+  (`PNR_JOBS`, `PNR_CORES`), and prints the result table. It fails if any
+  unit misses. `make pnr UNIT=rx_lookup SIZE=full` runs one unit, and
   `make pnr-report` prints the table for the runs already made. The whole
   engine is far beyond what the flow routes here, so layout is done by
   unit, at full size where that has been run and otherwise at 8 sessions
