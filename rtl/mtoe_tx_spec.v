@@ -240,10 +240,13 @@ module mtoe_tx_spec #(
   wire launch_start = start_go && look_fits;
   wire launch_late = launch_wait_reg && (launch_count_reg == {BEAT_W{1'b0}}) && !abort_reg && !reported_reg;
 
+  // A start launches only when no order is open and a late launch only
+  // while one is, so the order fields are picked with the idle flag from
+  // flops rather than with the start's readiness compare.
   assign ord_req     = launch_start || launch_late;
-  assign ord_session = launch_start ? s_start_session : session_reg;
-  assign ord_type    = launch_start ? s_start_type : type_reg;
-  assign ord_len     = launch_start ? look_len : len_reg;
+  assign ord_session = order_idle ? s_start_session : session_reg;
+  assign ord_type    = order_idle ? s_start_type : type_reg;
+  assign ord_len     = order_idle ? look_len : len_reg;
 
   // Session state and window at the checksum request. We keep the end of
   // the order in sequence space and the session as a one-hot word in flops,
