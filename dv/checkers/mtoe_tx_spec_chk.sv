@@ -19,11 +19,22 @@ module mtoe_tx_spec_chk #(
     input logic m_result_valid,
 
     input logic [                SESSION_W-1:0] s_start_session,
+    input logic [             `MTOE_TYPE_W-1:0] s_start_type,
     input logic                                 look_ok,
     input logic [              `MTOE_LEN_W-1:0] look_len,
     input logic [SESSIONS*`MTOE_PAGE_CNT_W-1:0] buf_pages_used,
 
     input logic [SESSIONS*`MTOE_SEQ_W-1:0] tcp_snd_lim,
+
+    input logic                        prm_valid,
+    input logic [       SESSION_W-1:0] prm_session,
+    input logic [`MTOE_PRM_ADDR_W-1:0] prm_addr,
+    input logic [                31:0] prm_data,
+
+    input logic                    ord_req,
+    input logic [   SESSION_W-1:0] ord_session,
+    input logic [`MTOE_TYPE_W-1:0] ord_type,
+    input logic [ `MTOE_LEN_W-1:0] ord_len,
 
     input logic                   ord_csum_req,
     input logic                   ord_csum_go,
@@ -154,6 +165,74 @@ module mtoe_tx_spec_chk #(
   assert property (@(posedge clk) disable iff (rst) bw_valid |-> bw_owed != 9'd0);
   a_replay_last :
   assert property (@(posedge clk) disable iff (rst) bw_valid |-> (bw_last == (bw_owed == 9'd1)));
+
+  // Message lengths as written on the parameter bus, unset after reset
+  localparam TYPES = `MTOE_TYPES;
+  localparam TYPE_W = `MTOE_TYPE_W;
+  localparam LEN_W = `MTOE_LEN_W;
+  localparam [`MTOE_AXIL_ADDR_W-1:0] PRM_BASE = 12'h100;
+  localparam [`MTOE_AXIL_ADDR_W-1:0] LEN01_OFFSET = `MTOE_REG_MSG_LEN01 - PRM_BASE;
+  localparam [`MTOE_AXIL_ADDR_W-1:0] LEN23_OFFSET = `MTOE_REG_MSG_LEN23 - PRM_BASE;
+
+  logic [LEN_W-1:0] msg_len[SESSIONS*TYPES];
+  logic [SESSIONS*TYPES-1:0] msg_set;
+
+  wire len_write = prm_valid && (32'(prm_session) < SESSIONS) &&
+      ((32'(prm_addr) == 32'(LEN01_OFFSET >> 2)) || (32'(prm_addr) == 32'(LEN23_OFFSET >> 2)));
+  wire len_high_pair = (32'(prm_addr) == 32'(LEN23_OFFSET >> 2));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      msg_set <= '0;
+    end else if (len_write) begin
+      msg_set[{prm_session, len_high_pair, 1'b0}] <= 1'b1;
+      msg_set[{prm_session, len_high_pair, 1'b1}] <= 1'b1;
+      msg_len[{prm_session, len_high_pair, 1'b0}] <= prm_data[LEN_W-1:0];
+      msg_len[{prm_session, len_high_pair, 1'b1}] <= prm_data[16+:LEN_W];
+    end
+  end
+
+  // Session, type and length of the last accepted start
+  logic [SESSION_W-1:0] last_session;
+  logic [TYPE_W-1:0] last_type;
+  logic [LEN_W-1:0] last_len;
+  logic last_len_set;
+
+  wire [SESSION_W+TYPE_W-1:0] start_entry = {s_start_session, s_start_type};
+  wire [LEN_W-1:0] start_len = msg_len[start_entry];
+  wire start_len_set = msg_set[start_entry];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_session <= '0;
+      last_type    <= '0;
+      last_len     <= '0;
+      last_len_set <= 1'b0;
+    end else if (start_fire) begin
+      last_session <= s_start_session;
+      last_type    <= s_start_type;
+      last_len     <= start_len;
+      last_len_set <= start_len_set;
+    end
+  end
+
+  // Order fields at a launch request: the start of this cycle, else the
+  // last one. A launched length was written and lies within 1 to the
+  // longest message.
+  wire [SESSION_W-1:0] expect_session = start_fire ? s_start_session : last_session;
+  wire [TYPE_W-1:0] expect_type = start_fire ? s_start_type : last_type;
+  wire [LEN_W-1:0] expect_len = start_fire ? start_len : last_len;
+  wire expect_len_set = start_fire ? start_len_set : last_len_set;
+  wire expect_len_legal = expect_len_set && (expect_len != '0) &&
+      (32'(expect_len) <= `MTOE_MAX_ORDER_BYTES);
+
+  a_ord_session :
+  assert property (@(posedge clk) disable iff (rst) ord_req |-> ord_session == expect_session);
+  a_ord_type :
+  assert property (@(posedge clk) disable iff (rst) ord_req |-> ord_type == expect_type);
+  a_ord_len :
+  assert property (@(posedge clk) disable iff (rst)
+      ord_req |-> expect_len_legal && ord_len == expect_len);
 
 endmodule
 
