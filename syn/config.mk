@@ -86,13 +86,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # than the side of a core at 40 % utilisation of that unit, so it gets a
 # lower figure.
 MTOE_UTILIZATION_tx_tmpl = 20
-# The session engine's RAM write data needs about 340 ps of hold at BC, and
-# the thousands of hold buffers that fixes do not fit beside the flops at
-# 40 %, so detailed placement after clock-tree repair fails there.
-MTOE_UTILIZATION_rx_tcp = 30
 # The buffer's 35 RAM macros leave narrow channels at 40 %, where the
-# detailed router of the larger units did not converge, so it gets the same
-# lower figure.
+# detailed router of the larger units did not converge, so it gets 30 %.
 MTOE_UTILIZATION_rtx_buf = 30
 # The frame engine's 5,003 ports need a die perimeter of more than 484 um,
 # and a core at 40 % of its cells gives 347 um and at 20 % 484 um.
@@ -119,6 +114,14 @@ export PLACE_DENSITY     ?= 0.60
 ifeq ($(MTOE_UNIT),rtx_buf)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size 1 -macro_clustering_max_diameter 20
+export PRE_IO_PLACEMENT_TCL     = $(MTOE_HOME)/syn/clock_pin.tcl
+export MTOE_CLOCK_PIN_CLEARANCE = 40
+endif
+# The pin placer put the session engine's clock pin near a corner, 150 um
+# from the middle of the die, and the wire to the root buffer took 66 ps at
+# WC. On the middle of a side the whole tree reaches the flops about 60 ps
+# sooner, and with it the outputs that come from flops.
+ifeq ($(MTOE_UNIT),rx_tcp)
 export PRE_IO_PLACEMENT_TCL     = $(MTOE_HOME)/syn/clock_pin.tcl
 export MTOE_CLOCK_PIN_CLEARANCE = 40
 endif
