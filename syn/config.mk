@@ -86,9 +86,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # than the side of a core at 40 % utilisation of that unit, so it gets a
 # lower figure.
 MTOE_UTILIZATION_tx_tmpl = 20
-# The buffer's 35 RAM macros leave narrow channels at 40 %, where the
-# detailed router of the larger units did not converge, so it gets 30 %.
-MTOE_UTILIZATION_rtx_buf = 30
+# The buffer is nearly all RAM macros. At 30 % its die was 581 um across
+# and the macro clock pins 480 to 1,200 ps from the clock pin at WC, and at
+# 50 % (447 um) the tree reaches them about 80 ps sooner.
+MTOE_UTILIZATION_rtx_buf = 50
 # The frame engine's 5,003 ports need a die perimeter of more than 484 um,
 # and a core at 40 % of its cells gives 347 um and at 20 % 484 um.
 MTOE_UTILIZATION_tx_frame = 15
@@ -101,19 +102,22 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 # A halo of 2 um left the buffer's data macros 4 um apart, and the row cut
 # around each macro leaves no sites in such a channel, so clock buffers could
-# not be placed between them. Its 10 um halos leave channels of 20 um.
-MTOE_HALO_rtx_buf = 10 10
+# not be placed between them. Its 5 um halos leave channels of 10 um.
+MTOE_HALO_rtx_buf = 5 5
 export MACRO_PLACE_HALO   = $(or $(MTOE_HALO_$(MTOE_UNIT)),2 2)
 export PLACE_DENSITY     ?= 0.60
 
 # Clock tree
 # The flow's clustering put up to four of the buffer's macro clock pins on
-# one leaf buffer over 333 um, and that leaf wire took about 1.5 ns, so each
-# macro gets its own leaf. The clock pin is also fixed on an open stretch of
-# the die edge, because the pin placer had put it between two data macros.
+# one leaf buffer over 333 um, and that leaf wire took about 1.5 ns, so a
+# cluster may only span 20 um, which no two of its macros are within. A
+# cluster size of 1 leaves CTS with no macro sinks at all, and it then
+# crashes writing the tree, so the size is 2. The clock pin is also fixed on
+# an open stretch of the die edge, because the pin placer had put it
+# between two data macros.
 ifeq ($(MTOE_UNIT),rtx_buf)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-                  -macro_clustering_size 1 -macro_clustering_max_diameter 20
+                  -macro_clustering_size 2 -macro_clustering_max_diameter 20
 export PRE_IO_PLACEMENT_TCL     = $(MTOE_HOME)/syn/clock_pin.tcl
 export MTOE_CLOCK_PIN_CLEARANCE = 40
 endif
