@@ -1119,9 +1119,10 @@ the SDC before placement had at least 117 ps of setup slack at WC. The
 arbiter had the least, and on the current RTL it has 142 ps, on the two
 cells from ``ord_req`` to ``fs_valid``. The
 tightest chains are the frame start from ``mtoe_tx_arb`` through
-``mtoe_tx_frame`` to ``frame_busy`` in ``mtoe_conn_mgr``, and the start
-cycle above, with 722 ps and 836 ps of slack in the whole engine before
-placement.
+``mtoe_tx_frame`` to ``frame_busy`` in ``mtoe_conn_mgr``, whose worst path
+starts at ``s_start_type`` and ends in the build grant, and the start cycle
+above, with 806 ps and 982 ps of slack in the whole engine before
+placement (``make synth``).
 
 An internal input has a minimum delay of 30 ps, the fastest clock-to-Q of
 the library's flops at BC, and an internal output a minimum delay of

@@ -139,13 +139,13 @@ Targets not yet met or not measured
   clock tree between units is not built here.
 
   In the ``make synth`` netlist at WC, the worst path of the engine runs
-  from ``s_start_type`` into the build grant of ``mtoe_conn_mgr`` (40
-  cells) with 721 ps of slack, and the start cycle into the template RAM's
-  address has 868 ps. Routed with the budgets, ``mtoe_tx_tmpl`` meets its
+  from ``s_start_type`` into the build grant of ``mtoe_conn_mgr`` (39
+  cells) with 806 ps of slack, and the start cycle into the template RAM's
+  address has 982 ps. Routed with the budgets, ``mtoe_tx_tmpl`` meets its
   share of the start cycle by 4.8 ps (``tr_en`` into the template RAM's
   address), ``mtoe_conn_mgr`` its share of ``frame_busy`` by 46.7 ps, and
-  ``mtoe_tx_arb`` has 58.1 ps on its worst path (a pending flop to
-  ``arb_hold``) and at least that on its share of the frame start. The arbiter
+  ``mtoe_tx_arb`` has 6.1 ps on its worst path, the two cells from
+  ``ord_req`` to ``fs_valid`` on the frame start. The arbiter
   keeps the sessions of its open retransmission frames and of its reader
   one-hot in flops, and the held descriptor's SND.UNA has its own select,
   so the stale check is the last term of its offer. If a later change

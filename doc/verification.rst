@@ -2688,8 +2688,8 @@ The figures are from an earlier ``make gate`` run on the ``make synth``
 netlist of 264,897 cells, on the 8-core machine shared with two layout
 runs and a CI run, with JOBS=2. The whole run took about 11 min. The peak
 memory of a step is that of its largest single process. On the netlist
-of the current RTL (251,650 cells) ``make gate`` passes, in about 8 min
-with a CI run beside it.
+of the current RTL (253,082 cells) ``make gate`` passes, in about 14 min
+with three layout runs beside it.
 
 To see that our flop model is what makes ``e2e_basic`` pass, the library
 of ``mtoe_timers`` from an earlier run was rebuilt on the shipped SEQ

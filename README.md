@@ -182,7 +182,7 @@ layout table below says otherwise.
 | Receive latency | at most 4 cycles | 3 cycles, and 4 behind a segment's status beat; not measured behind an event the session engine holds back, where the specification's beat timing gives up to 8 (`doc/known_issues.rst`) | `rx_latency`, `rx_rules_timing` |
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0. At the ports, for duplicate ACKs arriving at up to the 10 Gb/s line rate, 10 to 11 cycles from the last beat of the third, 22 to 23 for a second session in recovery that needs a read of its own, and 11 to 15 when it must first cut another session's RTO retransmission, also one that was cut before; faster arrival gives up to 15 and 16, and behind a frame that ends a hold the fast retransmission follows its tlast, 88 to 259 cycles in the test (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_arrival`, `fast_two_sessions`, `fast_interleaved`, `fast_cuts_rto`, `recut_order_fast`, `fast_behind_hold` |
-| Clock, before placement | 333 MHz on ASAP7 | +786 ps setup slack at WC, +1,463 ps at BC (251,650 cells, 30,485 flops, 62 macros) | `make synth` |
+| Clock, before placement | 333 MHz on ASAP7 | +806 ps setup slack at WC, +1,424 ps at BC (253,082 cells, 30,571 flops, 62 macros) | `make synth` |
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met at full size by 11 of the 14 units on the current RTL (table below); `mtoe_rx_tcp` misses WC setup by 294 ps after global routing, on outputs that come from its flops through its own deep clock tree, `mtoe_tx_spec`, laid out at the reduced size that the requirements allow past 40,000 cells, is routed with WC setup 6.7 ps short on the start cycle, and `mtoe_rtx_buf` has not been placed with its new clock-tree settings (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
@@ -196,21 +196,21 @@ each unit's worst register or input path at the slow corner:
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack at WC (levels) |
 |---|---|---|---|---|---|
-| `mtoe_conn_mgr` | 3,566 | 406 | 0 | 443 | +786 ps (40) |
+| `mtoe_conn_mgr` | 3,566 | 406 | 0 | 443 | +806 ps (39) |
 | `mtoe_exc` | 5,151 | 645 | 1 | 919 | +1,988 ps (9) |
-| `mtoe_regs` | 5,722 | 1,035 | 0 | 799 | +1,601 ps (19) |
-| `mtoe_rtx_buf` | 35,903 | 2,475 | 35 | 98,600 | +976 ps (37) |
-| `mtoe_rx_deliver` | 22,305 | 3,165 | 0 | 2,887 | +1,765 ps (14) |
-| `mtoe_rx_lookup` | 23,780 | 3,236 | 0 | 3,410 | +1,261 ps (23) |
-| `mtoe_rx_parse` | 9,081 | 1,009 | 0 | 1,160 | +1,244 ps (24) |
-| `mtoe_rx_tcp` | 39,092 | 7,633 | 4 | 8,850 | +1,454 ps (30) |
+| `mtoe_regs` | 5,722 | 1,035 | 0 | 799 | +1,614 ps (18) |
+| `mtoe_rtx_buf` | 35,817 | 2,475 | 35 | 98,600 | +923 ps (35) |
+| `mtoe_rx_deliver` | 21,978 | 3,165 | 0 | 2,850 | +1,758 ps (23) |
+| `mtoe_rx_lookup` | 23,780 | 3,236 | 0 | 3,410 | +1,272 ps (24) |
+| `mtoe_rx_parse` | 9,169 | 1,009 | 0 | 1,170 | +1,306 ps (23) |
+| `mtoe_rx_tcp` | 39,504 | 7,719 | 4 | 8,910 | +1,545 ps (31) |
 | `mtoe_stats` | 3,624 | 501 | 1 | 774 | +1,506 ps (21) |
-| `mtoe_timers` | 20,416 | 2,118 | 8 | 3,180 | +1,543 ps (19) |
-| `mtoe_tx_arb` | 11,256 | 699 | 1 | 1,360 | +1,082 ps (30) |
-| `mtoe_tx_frame` | 18,657 | 2,414 | 1 | 2,680 | +998 ps (32) |
-| `mtoe_tx_spec` | 49,524 | 4,600 | 1 | 6,310 | +961 ps (37) |
-| `mtoe_tx_tmpl` | 3,572 | 549 | 10 | 7,850 | +1,043 ps (33) |
-| Total | 251,650 | 30,485 | 62 | 139,222 | |
+| `mtoe_timers` | 20,416 | 2,118 | 8 | 3,180 | +1,489 ps (19) |
+| `mtoe_tx_arb` | 11,256 | 699 | 1 | 1,360 | +1,119 ps (31) |
+| `mtoe_tx_frame` | 18,626 | 2,414 | 1 | 2,670 | +944 ps (32) |
+| `mtoe_tx_spec` | 50,900 | 4,600 | 1 | 6,420 | +946 ps (35) |
+| `mtoe_tx_tmpl` | 3,572 | 549 | 10 | 7,850 | +982 ps (31) |
+| Total | 253,082 | 30,571 | 62 | 139,355 | |
 
 The largest units are the speculative controller (per-type readiness and
 beat staging), the session engine, the buffer (its 32 data macros) and
