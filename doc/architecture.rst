@@ -1161,8 +1161,8 @@ count the cells on it. Most transmit units end their worst path at the
 full size (``PNR_UNITS`` in ``syn/synth.mk``).
 
 ``make pnr`` takes the units listed in ``PNR_UNITS`` through placement,
-clock tree, routing and the flow's repairs, two units at a time with four
-threads each (``PNR_JOBS`` and ``PNR_CORES``), then reads
+clock tree, routing and the flow's repairs, one unit at a time with four
+threads (``PNR_JOBS`` and ``PNR_CORES``), then reads
 the routed design back with its extracted parasitics and reports the worst
 and total negative setup and hold slack at the WC and BC corners, the
 router's DRC count and any unrouted net. A unit passes with every net

@@ -12,9 +12,10 @@ PNR_UNITS ?= rx_tcp:full rtx_buf:full tx_frame:full tx_spec:small \
 UNIT      ?=
 SIZE      ?= full
 
-# Layouts run PNR_JOBS at a time with PNR_CORES threads each. Two detailed
-# routes of the largest units take up to 20 GB between them.
-PNR_JOBS  ?= 2
+# Layouts run PNR_JOBS at a time with PNR_CORES threads each. One at a
+# time is the default, because the detailed route of one of the larger
+# units takes 12 to 15 GB, and two of them at once overflow 24 GB.
+PNR_JOBS  ?= 1
 PNR_CORES ?= 4
 
 .PHONY: synth pnr pnr-report gate
