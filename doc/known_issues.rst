@@ -58,11 +58,11 @@ Targets not yet met or not measured
   predictions stay in flops, because two writes and a read with a bypass
   meet in one cycle). ``mtoe_rx_lookup`` holds the 32 keys and their
   compares, as planned.
-* Layout at the product size is not complete. With the boundary budgets
-  of ``syn/constraint.sdc``, eleven units are routed at full size
+* ``make pnr`` fails, because two units miss their timing. With the
+  boundary budgets of ``syn/constraint.sdc``, the other twelve are routed
   with no DRC violation and no negative setup or hold slack at WC and BC
-  (the README's layout table). The other units, each with its
-  furthest stage and best figure:
+  (the README's layout table). The two, each with its furthest stage and
+  best figure:
 
   .. list-table::
      :header-rows: 1
@@ -71,54 +71,40 @@ Targets not yet met or not measured
      * - Unit
        - Furthest stage
        - Best figure
-     * - ``mtoe_rx_tcp``, full, 30 %
+     * - ``mtoe_rx_tcp``, full, 40 %
        - global routing
-       - WC setup -294 ps after the repair that follows global routing,
-         hold met (+30 ps). Every failing path crosses a boundary. The
-         outputs that come straight from a flop (``tcp_snd_una``,
-         ``tcp_state``, ``rtx_valid``, ``rtx_kind``, ``rtx_session``,
-         ``ctl_valid``, ``ctl_kind``) have driver shares of 350 to 490 ps,
-         and the unit's clock tree reaches its flops 450 to 487 ps after
-         its clock pin at WC (next entry). After clock-tree synthesis they
-         missed by up to 344 ps at WC, and ``tcp_snd_una`` and
-         ``tcp_state`` by 89 ps at BC. The timer commands and exception
-         fields miss their default share by 61 to 115 ps, and the path
-         from ``sev_valid`` to ``hev_ready`` (19 cells) by 31 ps. The path
-         from ``ts_now`` into the challenge-ACK budget now has +788 ps.
-     * - ``mtoe_tx_spec``, small, 30 %
-       - routed
-       - Every net routed with no DRC violation, hold met (+6.6 ps WC,
-         +3.1 ps BC) and BC setup +281 ps, but WC setup is 6.7 ps short on
-         the start cycle from ``s_start_type`` to ``ord_session`` (24
-         cells). The requirements allow the reduced size for this unit,
-         which is past 40,000 cells. Moving the arrival of
-         ``ord_session`` later by about 20 ps, out of the share of
-         ``mtoe_tx_frame``, is the next step. Whether that unit, now
-         routed with +3.4 ps of WC setup, can give up that much on its
-         ``ord_session`` paths has not been checked. At full size and 30 % the unit reached
-         clock-tree synthesis, whose hold repair stood at -271 ps (4,566
-         endpoints, the worst in the staging's overlay and beat registers)
-         when the run was stopped to free memory. At 40 % its detailed
-         router did not converge (19,041 violations after the first pass,
-         17.8 GB).
-     * - ``mtoe_rtx_buf``, full, 30 %
-       - global placement
-       - No figure with the budgets. The earlier full-size run failed in
-         clock-tree synthesis (2,861 ps of skew between the macros' and
-         the flops' clock, WC setup -1,441 ps and hold -2,912 ps after
-         repair), because up to four macro clock pins shared one leaf
-         buffer over 333 um and the clock pin sat in a 4 um channel
-         between two data macros. ``syn/config.mk`` now gives this unit
-         one macro per clock leaf, 10 um macro halos and a clock pin
-         placed clear of the macros by ``syn/clock_pin.tcl``. That
-         floorplan was made (20 um channels, the clock pin 63.5 um from
-         the nearest macro), but global placement was stopped twice to
-         free memory, so its clock tree has not been built.
+       - WC setup -166 ps after the repair that follows global routing
+         (the flow's figure). Timed with placement parasitics at that
+         stage, WC setup is -200 ps on 1,166 endpoints, BC setup +4.9 ps
+         and hold +64.9 ps at WC and +30.0 ps at BC. Every failing
+         endpoint is an output that comes straight from a flop and has a
+         chain budget of 350 to 530 ps: ``tcp_snd_una`` (-200 ps),
+         ``tcp_state`` (-156 ps), ``rtx_session``, ``rtx_valid`` and
+         ``rtx_kind`` (-114 to -99 ps), and ``ctl_session``,
+         ``ctl_kind`` and ``ctl_valid`` (-72 to -30 ps). The clock tree
+         reaches these flops 350 to 375 ps after the clock pin at WC, and
+         clock-to-output takes another 140 to 270 ps (next entry). The
+         detailed router was stopped in its first pass, at 14.6 GB, to
+         free memory for another unit.
+     * - ``mtoe_rtx_buf``, full, 50 %
+       - clock-tree synthesis
+       - WC setup -488 ps and BC setup -152 ps after the repair that
+         follows clock-tree synthesis, hold +6.8 ps at WC and -1.3 ps at
+         BC (one RAM write-data bit), timed with placement parasitics. The
+         unit is nearly all RAM macros (35 of them, in a die 447 um
+         across), and its clock tree reaches its sinks 430 to 1,120 ps
+         after the clock pin at WC. Most failing endpoints are outputs
+         that come from flops (``rr_data``, ``rr_data_valid``,
+         ``buf_rsv_ready``, the ``rr_desc`` fields and ``buf_free_pages``,
+         -488 to -108 ps), and a few are flop inputs behind
+         ``rr_data_ready`` (-56 ps) or between two list flops (-42 ps).
+         Global routing was still working through its congestion
+         iterations when the figures were taken.
 
-  This machine holds about two detailed routes at a time. The router
-  needed 7 to 8 GB for units of about 20,000 cells, 14 GB for
-  ``mtoe_tx_frame`` and 17.8 GB for ``mtoe_tx_spec`` at full size and
-  40 %.
+  The machine here holds one detailed route of the larger units at a
+  time. The router took 14.6 GB for ``mtoe_rx_tcp`` in its first pass,
+  12 GB for ``mtoe_tx_spec`` at the reduced size and 14 GB for
+  ``mtoe_tx_frame``.
 
 * The boundary budgets assume that the clock reaches the clock pin of
   every unit at the same time, since each run builds and times its own
@@ -126,15 +112,23 @@ Targets not yet met or not measured
   insertion delay on every output that comes from a flop, and gains it on
   every input. The chain arrivals were set from the ``make synth``
   netlist with an ideal clock, so they leave no room for this. It costs
-  143 ps in ``mtoe_conn_mgr``, which still meets its shares, and 450 to
-  487 ps in ``mtoe_rx_tcp``, which misses by it (above). The same
-  assumption makes every internal input of such a unit need hold delay up
-  to its insertion delay (12,757 hold buffers in ``mtoe_rx_tcp``). Two
-  ways out are open, and neither has been taken: give each flop-driven
-  output an arrival that includes its unit's insertion delay after
-  clock-tree synthesis and show that each receiver keeps its slack, or
-  reference the boundary of every run to a common clock edge at the
-  flops (a virtual clock whose source latency is the unit's insertion
+  143 ps in ``mtoe_conn_mgr``, which still meets its shares, 350 to
+  375 ps in ``mtoe_rx_tcp``, and 430 to 1,120 ps in ``mtoe_rtx_buf``,
+  which miss by it (above). No clock tree of ``mtoe_rx_tcp`` that the
+  flow builds fits its shares. Its 7,719 flops sit 7 buffers deep at
+  about 50 ps a level, and the placement of its clock pin, the
+  utilization and the clustering settings of CTS moved the tree by 100
+  ps at most (a pin on the middle of a side instead of near a corner
+  saved 60 ps, 40 % instead of 30 % another 40 ps). Routed, the receiving
+  ``mtoe_tx_arb`` keeps 206 to 592 ps of WC slack on its inputs from
+  these nets but 52 ps on ``ctl_session``, so its share could pay for
+  most of them. The receivers of ``tcp_snd_una`` and ``tcp_state`` in
+  the other units have not been measured. Two ways out are open, and
+  neither has been taken, because each changes the budgets: give each
+  flop-driven output an arrival that includes its unit's insertion delay
+  after clock-tree synthesis and show that each receiver keeps its
+  slack, or reference the boundary of every run to a common clock edge at
+  the flops (a virtual clock whose source latency is the unit's insertion
   delay), as an engine clock tree balanced to the flops would give. The
   clock tree between units is not built here.
 
@@ -163,8 +157,9 @@ Targets not yet met or not measured
   and the staging's per-order clears do not wait for the read. The figures
   below are before placement at WC, from the flow's ``synth`` step on the
   unit alone (``MTOE_UNIT=tx_spec``, ``MTOE_SIZE`` full or small) timed by
-  ``syn/synth_timing.tcl`` with ``MTOE_TOP=mtoe_tx_spec``. The layout runs
-  of the unit are described above.
+  ``syn/synth_timing.tcl`` with ``MTOE_TOP=mtoe_tx_spec``, on the RTL
+  before the order fields to the frame engine were selected by the idle
+  flag. The unit's layout is in the README's table.
 
   .. list-table::
      :header-rows: 1

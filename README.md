@@ -71,14 +71,16 @@ targets use OpenROAD-flow-scripts on ASAP7 with one config and one SDC
   netlist with OpenSTA at the slow (WC) and fast (BC) corners before
   placement, with each unit's worst path.
 - `make pnr` takes the units listed in `PNR_UNITS` (in `syn/synth.mk`)
-  through the whole layout flow, two at a time with four threads each
+  through the whole layout flow, one at a time with four threads
   (`PNR_JOBS`, `PNR_CORES`), and prints the result table. It fails if any
-  unit misses. `make pnr UNIT=rx_lookup SIZE=full` runs one unit, and
+  unit misses. `PNR_JOBS=2` runs two at once on a machine with more than
+  32 GB. `make pnr UNIT=rx_lookup SIZE=full` runs one unit, and
   `make pnr-report` prints the table for the runs already made. The whole
-  engine is far beyond what the flow routes here, so layout is done by
-  unit, at full size where that has been run and otherwise at 8 sessions
-  and 256 pages (table below). Full-size routing of the larger units
-  takes hours here.
+  engine, about 250,000 cells, is far beyond what the flow routes here, so
+  layout is done by unit, every unit at full size except `mtoe_tx_spec`,
+  which is past 40,000 cells and runs at 8 sessions and 256 pages (table
+  below). The larger units take one to two hours each here, and their
+  detailed routes 12 to 15 GB.
 - `make gate` runs `e2e_basic` in the Verilator harness on the `make synth`
   netlist (or on `NETLIST=file`), and checks in Icarus that every control
   output is known after a reset from unknown state. Both pass. The macro
@@ -183,7 +185,7 @@ layout table below says otherwise.
 | Fuzzed input | 200,000 frames, no divergence | seeds 1, 2 and 3 each pass 200,000 frames | `make -C dv/tb fuzz-long FUZZ_SEEDS="1 2 3"` |
 | Loss recovery | within 2 cycles of the third duplicate ACK | 2 cycles from the session engine's request to beat 0. At the ports, for duplicate ACKs arriving at up to the 10 Gb/s line rate, 10 to 11 cycles from the last beat of the third, 22 to 23 for a second session in recovery that needs a read of its own, and 11 to 15 when it must first cut another session's RTO retransmission, also one that was cut before; faster arrival gives up to 15 and 16, and behind a frame that ends a hold the fast retransmission follows its tlast, 88 to 259 cycles in the test (`doc/known_issues.rst`) | `tx_ctrl`, `loss_recovery`, `fast_arrival`, `fast_two_sessions`, `fast_interleaved`, `fast_cuts_rto`, `recut_order_fast`, `fast_behind_hold` |
 | Clock, before placement | 333 MHz on ASAP7 | +806 ps setup slack at WC, +1,424 ps at BC (253,082 cells, 30,571 flops, 62 macros) | `make synth` |
-| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met at full size by 11 of the 14 units on the current RTL (table below); `mtoe_rx_tcp` misses WC setup by 294 ps after global routing, on outputs that come from its flops through its own deep clock tree, `mtoe_tx_spec`, laid out at the reduced size that the requirements allow past 40,000 cells, is routed with WC setup 6.7 ps short on the start cycle, and `mtoe_rtx_buf` has not been placed with its new clock-tree settings (`doc/known_issues.rst`) | `make pnr UNIT=name SIZE=size` |
+| Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met by 12 of the 14 units (table below); `mtoe_rx_tcp` misses WC setup by 166 ps after global routing, on outputs that come straight from its flops and whose budgets leave less than its own clock tree takes, and `mtoe_rtx_buf` misses WC setup by 488 ps after clock-tree synthesis, on outputs from flops behind a clock tree that takes 430 to 1,120 ps over its 35 macros (`doc/known_issues.rst`), so `make pnr` fails | `make pnr` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
 | Coverage | 90 % of lines and of branches, every cover point | 99.5 % of lines, 98.9 % of branches, 99 of 99 cover points | `make coverage` |
@@ -223,8 +225,11 @@ and receiving units together. A path that crosses units is timed with
 placement and wires, at WC and BC, in every unit it passes that has a row
 below, with a BUFx2 driving each internal input and 2 fF on each internal
 output. The budgets and how they were set are described in
-`doc/architecture.rst` (Synthesis and layout). Every row ran on the
-current RTL of its unit.
+`doc/architecture.rst` (Synthesis and layout). Every row is for the
+current RTL and settings of its unit. The rows of `mtoe_rx_deliver`,
+`mtoe_rx_lookup` and `mtoe_tx_frame` are from runs before the last
+changes, which did not touch their RTL or settings, and were not run
+again.
 
 | Unit | Size | Cells | Macros | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|
@@ -239,15 +244,15 @@ current RTL of its unit.
 | `mtoe_tx_arb` | full | 11,274 | 1 | +6.1 / +109 ps | +33.3 / +17.1 ps | 0 | 0 |
 | `mtoe_tx_frame` | full | 18,925 | 1 | +3.4 / +310 ps | +91.9 / +30.3 ps | 0 | 0 |
 | `mtoe_tx_tmpl` | full | 3,564 | 10 | +4.8 / +315 ps | +72.0 / +3.3 ps | 0 | 0 |
-| `mtoe_tx_spec` | small | 28,827 | 1 | -6.7 / +281 ps | +6.6 / +3.1 ps | 0 | 0 |
+| `mtoe_tx_spec` | small | 29,858 | 1 | +1.8 / +277 ps | +6.6 / +3.1 ps | 0 | 0 |
 
 Cells are counted after synthesis, before the flow's buffering.
-`mtoe_tx_spec`, laid out at the reduced size that the requirements allow
-past 40,000 cells, misses WC setup by 6.7 ps on the start cycle.
-`mtoe_rx_tcp` and `mtoe_rtx_buf` have no routed row.
-Their furthest stage and best figures are in
-`doc/known_issues.rst`, which also gives the assumption about the clock
-that the budgets make and why `mtoe_rx_tcp` misses by it.
+`mtoe_tx_spec` is past 40,000 cells and is laid out at the reduced size
+that the requirements allow (8 sessions, 256 pages), and every other unit
+at full size. `mtoe_rx_tcp` and `mtoe_rtx_buf` have no routed row. Their
+furthest stage and best figures are in `doc/known_issues.rst`, which also
+gives the assumption about the clock that the budgets make and why both
+miss by it.
 
 The CI subset of the fuzz test runs 2 x 15,000 frames. Failing tests,
 missed targets and features not yet built are listed in
