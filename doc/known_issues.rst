@@ -114,8 +114,8 @@ Targets not yet met or not measured
   netlist with an ideal clock, so they leave no room for this. It costs
   143 ps in ``mtoe_conn_mgr``, which still meets its shares, 350 to
   375 ps in ``mtoe_rx_tcp``, and 430 to 1,120 ps in ``mtoe_rtx_buf``,
-  which miss by it (above). No clock tree of ``mtoe_rx_tcp`` that the
-  flow builds fits its shares. Its 7,719 flops sit 7 buffers deep at
+  which miss by it (above). None of the clock trees of ``mtoe_rx_tcp``
+  tried here fits its shares. Its 7,719 flops sit 7 buffers deep at
   about 50 ps a level, and the placement of its clock pin, the
   utilization and the clustering settings of CTS moved the tree by 100
   ps at most (a pin on the middle of a side instead of near a corner
