@@ -2276,11 +2276,11 @@ data.
    * - Line coverage of ``rtl/``
      - 90 %
      - 99.5 %
-     - 3,794 of 3,814 lines
+     - 3,816 of 3,836 lines
    * - Branch coverage of ``rtl/``
      - 90 %
-     - 98.9 %
-     - 1,508 of 1,525 branches
+     - 98.8 %
+     - 1,527 of 1,545 branches
    * - Cover points
      - every point
      - 99 of 99
@@ -2292,8 +2292,8 @@ branches, and ``mtoe_tx_frame.v`` has the most lines missed (7 of 247).
 Run time
 ~~~~~~~~
 
-``.ci/run`` on a clean clone, on this 8-core machine with a layout run,
-``make synth`` and ``make gate`` going beside it, took about 28 minutes
+``.ci/run`` on a clean clone, on this 8-core machine with three layout
+runs going beside it, took about 41 minutes
 from the package install to the last mutant, with ``PAR=4 JOBS=2``: lint,
 ``make test`` (158 rows), elab, ``make coverage`` (every row rebuilt with
 coverage), ``reset-x``, ``make formal`` and ``make mutants`` (30 tree

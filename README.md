@@ -188,7 +188,7 @@ layout table below says otherwise.
 | Clock, after routing | 333 MHz at WC and BC, all nets routed, no DRC | with the boundary budgets, met by 12 of the 14 units (table below); `mtoe_rx_tcp` misses WC setup by 166 ps after global routing, on outputs that come straight from its flops and whose budgets leave less than its own clock tree takes, and `mtoe_rtx_buf` misses WC setup by 488 ps after clock-tree synthesis, on outputs from flops behind a clock tree that takes 430 to 1,120 ps over its 35 macros (`doc/known_issues.rst`), so `make pnr` fails | `make pnr` |
 | Control outputs after reset from X | all known | all known in Icarus, on the RTL and on the `make synth` netlist | `make reset-x`, `make gate` |
 | Top-level test on the netlist | one test passes | `e2e_basic` passes on the `make synth` netlist | `make gate` |
-| Coverage | 90 % of lines and of branches, every cover point | 99.5 % of lines, 98.9 % of branches, 99 of 99 cover points | `make coverage` |
+| Coverage | 90 % of lines and of branches, every cover point | 99.5 % of lines, 98.8 % of branches, 99 of 99 cover points | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 10 proofs pass, 6 unbounded (delivery status and FIFO room among them, by k-induction) and 4 bounded (buffer ownership depth 32, buffer chains depth 26, delivery order depth 18, delivery status depth 26) | `make formal` |
 | Deeper bounded proofs | none set | delivery order to depth 26, the bytes of a second good segment of one session (45 minutes); delivery status to depth 35, past a third good segment (18 minutes); buffer ownership with the chain assertions to depth 32 (12 minutes, on the buffer RTL before its split into two modules, which is shown equal to it) | `make formal-long` |
 | Mutants | 30 planted faults, each caught or waived with a reason | 28 caught by their unit tests, 2 waived | `make mutants` |
