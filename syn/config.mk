@@ -87,8 +87,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # lower figure.
 MTOE_UTILIZATION_tx_tmpl = 20
 # The buffer is nearly all RAM macros. At 30 % its die was 581 um across
-# and the macro clock pins 480 to 1,200 ps from the clock pin at WC, and at
-# 50 % (447 um) the tree reaches them about 80 ps sooner.
+# and its clock sinks 480 to 1,200 ps from the clock pin at WC, and at 50 %
+# (447 um) the tree reaches the farthest macros about 80 ps sooner.
 MTOE_UTILIZATION_rtx_buf = 50
 # The frame engine's 5,003 ports need a die perimeter of more than 484 um,
 # and a core at 40 % of its cells gives 347 um and at 20 % 484 um.
